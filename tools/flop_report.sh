@@ -1,0 +1,24 @@
+#!/usr/bin/env bash
+# Flop count from a synthesis log: the register count of the FLOW-040 summary line.
+# Usage: flop_report.sh LOG BUILD. Exits 1 when the line is missing or the count is over the limit.
+set -euo pipefail
+log=$1
+build=$2
+case "$build" in
+  large) limit=49152 ;;
+  small) limit=24576 ;;
+  *) echo "flop_report: unknown build $build" >&2; exit 1 ;;
+esac
+line=$(grep -m1 -E '\[FLOW-040\] [0-9]+ cells, [0-9]+ of them registers' "$log" || true)
+if [ -z "$line" ]; then
+  echo "flop_report: no register count in $log" >&2
+  exit 1
+fi
+regs=$(sed -E 's/.*cells, ([0-9]+) of them registers.*/\1/' <<<"$line")
+slack=$(sed -nE 's/.*met with (-?[0-9]+) ps to spare.*/\1/p; s/.*missed by ([0-9]+) ps.*/-\1/p' <<<"$line")
+echo "build $build: $regs flop bits outside SRAM macros, limit $limit (make synth)"
+echo "build $build: estimated setup slack ${slack:-unparsed} ps at 2500 ps (make synth)"
+if [ "$regs" -ge "$limit" ]; then
+  echo "build $build: flop count is over the limit" >&2
+  exit 1
+fi

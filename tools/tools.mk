@@ -1,0 +1,44 @@
+# Team tool rules: elaboration check and synthesis (gatesyn), simulation (poppy).
+# Included by the top Makefile, which sets RTL_DIR, BUILD_DIR and SRAM_MODELS.
+
+GATESYN ?= gatesyn
+POPPY ?= poppy
+
+ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_CELL_LIBS := \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+ASAP7_MACRO_LIBS := $(wildcard $(ASAP7_LIB_DIR)/fakeram*.lib)
+GATESYN_DONT_USE := --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*'
+
+# elab: the whole design is read and built; latches, combinational loops, undriven and
+# multiply driven nets are refused. The macro models are trusted stand-ins for the library cells.
+.PHONY: tool-elab-%
+tool-elab-%:
+	@mkdir -p $(BUILD_DIR)/elab/$*
+	$(GATESYN) lint --top sq_ifu_$* --rules chip --no-latches \
+		$(foreach f,$(SRAM_MODELS),--ours $(f)) \
+		--lists $(BUILD_DIR)/elab/$*/ -F $(RTL_DIR)/sq_ifu.f \
+		> $(BUILD_DIR)/elab/$*/lint.log 2>&1 || { cat $(BUILD_DIR)/elab/$*/lint.log; exit 1; }
+	@grep -E '^(ERROR|Warning)' $(BUILD_DIR)/elab/$*/lint.log || true
+	@tools/check_elab.sh $(BUILD_DIR)/elab/$*/lint.log
+
+# synth: full-size synthesis at the slow corner; the register count is the flop figure.
+.PHONY: tool-synth-%
+tool-synth-%:
+	@mkdir -p $(BUILD_DIR)/syn/$*
+	TMPDIR=/tmp $(GATESYN) --top sq_ifu_$* \
+		$(foreach l,$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS),--lib $(l)) \
+		$(GATESYN_DONT_USE) --threads $(NPROC) --sdc syn/sq_ifu.sdc --same-polarity \
+		-o $(BUILD_DIR)/syn/$*/sq_ifu_$*.v -F $(RTL_DIR)/sq_ifu.f \
+		> $(BUILD_DIR)/syn/$*/synth.log 2>&1 || { tail -40 $(BUILD_DIR)/syn/$*/synth.log; exit 1; }
+	@tools/flop_report.sh $(BUILD_DIR)/syn/$*/synth.log $* > $(BUILD_DIR)/syn/$*/flops.txt
+	@cat $(BUILD_DIR)/syn/$*/flops.txt
+
+# One test under the team simulator
+.PHONY: tool-sim
+tool-sim:
+	$(POPPY) sim -f $(SIM_FILES) --top $(SIM_TOP) --seed $(SEED) $(SIM_ARGS)
