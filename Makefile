@@ -1,0 +1,28 @@
+# Squall-IFU
+RTL_DIR ?= rtl
+BUILD_DIR ?= build
+NPROC ?= $(shell nproc)
+VERILATOR ?= verilator
+SLANG ?= slang
+
+BUILDS := large small
+SRAM_MODELS := dv/models/sram/sq_sram_model.sv $(filter-out dv/models/sram/sq_sram_model.sv,$(wildcard dv/models/sram/*.sv))
+LINT_WAIVERS := $(RTL_DIR)/lint/waivers.vlt
+
+.PHONY: all lint elab synth test unit top
+all: lint elab test
+
+include tools/tools.mk
+
+# Lint: Verilator -Wall and slang on each shipped build
+lint: $(addprefix lint-,$(BUILDS))
+lint-%:
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -F $(RTL_DIR)/sq_ifu.f $(SRAM_MODELS) --top-module sq_ifu_$*
+	$(SLANG) -q -F $(RTL_DIR)/sq_ifu.f $(SRAM_MODELS) --top sq_ifu_$*
+	@echo "lint: sq_ifu_$* clean under Verilator -Wall and slang"
+
+# Elaboration by the synthesis tool
+elab: $(addprefix tool-elab-,$(BUILDS))
+
+# Full-size synthesis and flop count
+synth: $(addprefix tool-synth-,$(BUILDS))
