@@ -1,0 +1,378 @@
+Squall-IFU specification
+========================
+
+Squall-IFU is a decoupled instruction fetch unit for a 64-bit RISC-V core (RV64GC, Sv39 and Sv48).
+A prediction pipeline (the BPU) runs ahead of fetch and writes one fetch block per cycle into the
+fetch target queue (FTQ). The fetch pipeline takes blocks from the FTQ, translates them, reads the
+instruction cache, pre-decodes, aligns and decodes them, and writes micro-ops into the micro-op
+queue that drives the back-end port. Redirects from the back end, from pre-decode and from the slow
+predictor come back to one arbiter in the BPU. Everything runs on one clock with one active-low
+asynchronous reset, and every large array is a single-port SRAM macro behind ``sq_sram_sp``.
+
+The ports, registers and the outcome of colliding requests are given in the interface document.
+This document describes the inside of the block and the rules that the reference model follows.
+
+Builds
+------
+
+``sq_pkg`` holds the configuration struct ``sq_cfg_t`` and its two values. Every unit takes the
+struct as its ``Cfg`` parameter. The wrappers ``sq_ifu_large`` and ``sq_ifu_small`` fix the
+configuration and the bus types.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - item
+     - large
+     - small
+   * - fetch packet, decode width
+     - 32 B, 8
+     - 16 B, 4
+   * - micro-BTB
+     - 32 entries
+     - 16 entries
+   * - main BTB
+     - 1024 sets x 4 ways
+     - 256 sets x 4 ways
+   * - bimodal (P and H arrays)
+     - 512 rows x 16 counters
+     - 512 rows x 8 counters
+   * - ITLB
+     - 32 entries
+     - 16 entries
+   * - instruction cache
+     - 64 KiB, 4 ways, 64 B lines
+     - 32 KiB, 4 ways, 64 B lines
+   * - MSHRs, AXI data width
+     - 4, 256 bits
+     - 4, 128 bits
+   * - FTQ
+     - 48 blocks
+     - 32 blocks
+   * - micro-op queue
+     - 40 micro-ops
+     - 20 micro-ops
+   * - predictor array banks, update queue depth, update wait limit
+     - 4, 4, 8 cycles
+     - 4, 4, 8 cycles
+   * - virtual, physical address
+     - 48, 56 bits
+     - 48, 56 bits
+
+TAGE (six tables with histories of 8 to 640 bits, four tables up to 128 bits in the small build),
+the return stack (32 and 16 entries), the indirect predictor (three tables of 256 and 128), the
+micro-op cache (2048 and 512 micro-ops) and next-line prefetch are specified below as later work.
+Their configuration fields are already in ``sq_cfg_t``.
+
+Fetch blocks
+------------
+
+A fetch packet is the aligned 32-byte window (16 bytes small) that holds a PC. We call its
+halfwords 0 to H-1, where H is 16 or 8. A block runs from its start PC to the earliest of:
+
+- the packet's last halfword,
+- the last halfword of the first control-flow instruction (CFI) that is predicted taken,
+- the last halfword of its second CFI, when a third CFI follows it in the packet (the cut).
+
+The cut means that every branch has a slot in the BTB entry of some block. A block's end offset is
+its last halfword, and its predicted next PC is the taken target, or the halfword after the end
+offset. The next PC of a block that ends at H-1 without a taken CFI is the next packet base.
+
+Predictors identify a CFI by the offset of its last halfword, which we call its slot offset. A
+four-byte branch at halfword 3 has slot offset 4.
+
+An edge instruction is a 32-bit instruction whose first half is halfword H-1 of one packet and whose
+second half is halfword 0 of the next. It belongs to the block that holds its second half, at offset
+-1, and predictors see it at slot offset 0. The pending first half is state of the boundary between
+two blocks, held in F2. It is handed to the next block when that block starts at the following
+packet base and the block before it ran to its packet end without a taken CFI. This also holds
+across a pre-decode redirect that sends the next block to that address. In every other case the
+pending half is dropped.
+
+CFIs are classified from the instruction and the RISC-V link-register hints. A register is a link
+register when it is x1 or x5.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20
+
+   * - instruction
+     - kind
+   * - conditional branch, c.beqz, c.bnez
+     - Branch
+   * - jal, c.j with rd not a link register
+     - Jump
+   * - jal with a link rd
+     - Call
+   * - jalr with neither rd nor rs1 a link register
+     - Ind
+   * - jalr with rs1 a link register and rd not
+     - Ret
+   * - jalr with rd a link register and rs1 not, or rd equal to rs1
+     - IndCall
+   * - jalr with both link registers and rd not equal to rs1
+     - RetCall
+   * - c.jr (Ret when rs1 is x1 or x5), c.jalr (IndCall, RetCall when rs1 is x5)
+     - as jalr
+
+Stored targets keep bits 20 to 1 of the target and a carry state (same, plus one, minus one) for
+bits 47 to 21, relative to the start PC of the block that holds the CFI. Every direct branch and
+jal reaches within that range. A target out of range is not stored.
+
+Prediction pipeline
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - stage
+     - work
+   * - S0
+     - PC register. The micro-BTB is searched and the next PC is chosen in the same cycle. Read
+       requests go to the BTB and both bimodal arrays. The block is allocated in the FTQ, and when
+       the FTQ holds no unfetched block it enters F0 in the same cycle.
+   * - S1
+     - SRAM data out and BTB tag compare, registered.
+   * - S2
+     - Final prediction from the BTB and the bimodal P bits. If the final next PC, end offset, taken
+       bit or branch slots differ from S0's, S2 overrides: S0 and S1 are squashed and the new PC
+       enters S0 in the next cycle, which costs two bubbles. The FTQ entry is rewritten with the
+       final prediction and the metadata is written to SRAM.
+
+The micro-BTB holds block entries like the main BTB: a partial tag of the packet address, the cut
+bit and two slots with offset, kind, stored target and a two-bit counter for conditional slots. A
+slot is used only when its offset is at or after the start halfword. The micro-BTB is trained at S2
+whenever the final prediction differs from its own, and its counters from commit updates. A S0 PC
+that misses the micro-BTB predicts fall-through to the next packet.
+
+The main BTB is set associative with partial tags and holds one block entry per way. In S2 a BTB
+hit gives up to two branches. Conditional branches take their direction from the bimodal P bit at
+their slot offset. Jumps, calls, returns and indirect jumps are taken with the stored target until
+the return stack and the indirect predictor exist. A false hit is repaired at pre-decode.
+
+The bimodal predictor holds a split two-bit counter per packet row and halfword position. The P bit
+is the predicted direction, the H bit the last outcome, and the counter is weak when H differs from
+P. An update with outcome t sets H to t, and sets P to t when the prediction was wrong and the
+counter was weak. Both arrays start at zero (strongly not taken).
+
+Predictor arrays and updates
+----------------------------
+
+Every predictor array is split into four banks by the low bits of its index, so that a prediction
+read uses one bank per array per cycle. After reset every array is cleared by a sweep of zero
+writes, and until the sweep ends the BPU predicts fall-through.
+
+The FTQ sends one update per committed block, in commit order, at most one per cycle. An update that
+would change nothing, judged from the prediction-time values in the block's metadata, is not sent.
+The rest enter a small queue per array. A queued update is a read-modify-write of one row, or a
+plain write where the row holds one entry and the update has all of it. It issues in a cycle in
+which prediction does not read its bank. Updates to different rows issue out of order and updates
+to one row stay in order. An update that has waited eight cycles takes its bank for one cycle, and
+the prediction read of that array in that cycle sees a miss. An update that meets a full queue is
+dropped and counted in UPDATE_DROP.
+
+The BTB is written when the committed block has a CFI and it missed the BTB, was redirected by
+pre-decode or the back end, or its predicted slots differ from the pre-decoded ones. The entry is
+built from the pre-decode summary, with indirect targets from the committed next PC, into the hit
+way or a pseudo-random victim. The bimodal arrays take one update for each conditional branch of
+the block, unless the captured P and H already equal the outcome.
+
+Fetch target queue
+------------------
+
+The FTQ is a circular queue of 48 blocks (32 small) with four pointers: update (the oldest block
+whose commit update has not been sent), commit (``head``), fetch (the next block for F0) and
+allocation. Flops hold the start PC, the prediction, the pre-decode summary written at F2, and
+whether the block was corrected by a redirect. Each flop field is a separate array of at most
+4,096 bits. Metadata goes to an SRAM of two single-port banks by entry parity, written at S2 and
+read for the commit update. A redirect's read of that SRAM has the first claim on a bank, then the
+S2 write, then the commit read.
+
+The predicted next PC of a block is the start PC of the following entry. The youngest entry has no
+following entry, so the S0 PC stands in for it, both on the PC read port and in the fetch request.
+
+A redirect naming block ``k`` moves the allocation pointer to ``k + 1``. After a back-end or
+pre-decode redirect the fetch pointer is also ``k + 1``. After an override it moves back to ``k``
+if fetch had already taken ``k``, so that ``k`` is fetched again with its final prediction. Block
+``k`` takes its corrected end:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - redirect
+     - end of block ``k``
+   * - pre-decode, override
+     - the end offset and outcome carried by the redirect
+   * - back-end Mispredict, taken
+     - the slot offset of the first pre-decoded CFI at or after the named offset
+   * - back-end Mispredict not taken, Restart
+     - the halfword before the target when the target lies in block ``k``'s packet after the named
+       offset, else H-1
+   * - back-end Replay, Trap
+     - the halfword before the named offset; a block truncated at or before its start is empty
+
+Commits arrive in order and never wait. The update pointer trails the commit pointer, reading the
+metadata of each committed block when its bank is free, and entries between the two stay allocated.
+An empty block, or one without a pre-decode summary, sends no update.
+
+Fetch pipeline
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - stage
+     - work
+   * - F0
+     - Block start PC. ITLB search. Read addresses to the tag and data arrays.
+   * - F1
+     - Physical tag compare and way select. A miss goes to an MSHR and the block waits.
+   * - F2
+     - Pre-decode: start bit per halfword, edge instructions, CFI scan, target adders, check against
+       the prediction. Writes the pre-decode summary to the FTQ and may redirect.
+   * - F3
+     - Alignment of up to decode-width instructions per cycle and RVC expansion. A block with more
+       instructions takes further cycles.
+   * - F4
+     - RV64GC decode and fusion. Written to the micro-op queue at the end of the cycle.
+
+Each stage boundary is a valid and ready handshake, so back pressure from the micro-op queue holds
+the pipeline without loss.
+
+The ITLB is fully associative in flops with 4 KiB, 2 MiB, 1 GiB and 512 GiB pages, ASID and global
+tags, and the execute, user and PMP-execute attributes. Entries are also tagged with the effective
+translation mode and with whether they were filled in machine mode, and they hit only when both
+match the current context. A miss sends one request to the shared TLB and holds the block until the
+response. A response with a fault is not installed, and the block takes the fault.
+
+The instruction cache is virtually indexed and physically tagged, with 16 KiB per way (8 KiB small),
+so index bits 13 and 12 come from the virtual address. Valid bits are flops, tags and data are SRAM.
+The data array has one macro per way and half-line bank, one fetch packet wide. Four MSHRs track
+misses, each with its own AXI ID. A second miss to a line in an MSHR waits on it. Refill beats are
+written into the data array as they arrive, into a pseudo-random victim way, and the line becomes
+valid after its last beat. A refill write blocks a fetch read of the same macro for one cycle.
+
+Pre-decode checks each block against its prediction and redirects in the cycle the block leaves F2:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - finding
+     - redirect
+   * - an unpredicted jal or c.j at or before the predicted end
+     - end at the jump, taken, to its target
+   * - the predicted taken end is not a CFI (false BTB hit)
+     - end recomputed as if nothing were predicted there
+   * - a direct CFI predicted taken with a wrong target
+     - same end, taken, to the computed target
+   * - a third CFI after the second within the predicted range
+     - end cut after the second CFI
+
+Returns and indirect jumps are not checked at pre-decode until the return stack exists.
+
+The decoder covers RV64I, M, A, F, D, Zicsr and Zifencei with the compressed forms. Fusion joins
+lui and addi, and auipc and jalr, in adjacent lanes of one block when the second instruction reads
+and writes the first one's destination and that destination is not x0.
+
+The micro-op queue is a flop FIFO with a head row that drives the port. A write into an empty queue
+lands in the head row. The back end takes every offered micro-op when it asserts ready.
+
+Redirects
+---------
+
+The arbiter ranks the back end first, then pre-decode, then the S2 override, and broadcasts one
+winner per cycle to the FTQ and every fetch stage. A back-end redirect always names a block older
+than anything in the fetch pipeline, so it always wins.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - source
+     - what each stage drops
+   * - back end
+     - every block younger than ``k``; in F3, F4 and the queue also the instructions of ``k`` after
+       the named offset (Mispredict, Restart) or from it on (Replay, Trap)
+   * - pre-decode
+     - every block younger than ``k`` in S0 to S2, F0 and F1; block ``k`` continues with its new end
+   * - override
+     - block ``k`` and everything younger, in S0, S1 and every fetch stage
+
+Redirect penalties are counted from the clock edge that samples a back-end redirect to the edge
+that transfers the first correct micro-op, with the back end ready. The target is in S0 and F0 in
+cycle 1, F1 in cycle 2, F2 in 3, F3 in 4, F4 in 5, and the micro-op is on the port in cycle 6. The
+limit for an instruction-cache hit is 8 cycles. A target whose micro-BTB prediction is overridden
+at S2 loses its fetch and is fetched again, which adds 3 cycles.
+
+Exceptions and fences
+---------------------
+
+A fetch fault produces one exception micro-op at the first instruction that the fault touches, and
+fetch of that path stops until a redirect. The causes are an instruction page fault (translation
+fault, missing execute or user permission, non-canonical PC), an instruction access fault (PMP,
+bus error) and an illegal instruction from the decoder. For an edge instruction whose second half
+faults, the micro-op has offset -1 and ``imm`` 2. A non-canonical PC faults without any memory
+request.
+
+fence.i clears every valid bit of the instruction cache and drops the data of refills in flight.
+An MSHR that was in flight at the pulse never matches a new miss and installs nothing. From the
+pulse to the next back-end redirect no refill is installed. A clear and a set of one valid bit in
+the same cycle leave it clear. sfence.vma flushes the whole ITLB, and a TLB request outstanding
+across it, or across a change of privilege, translation mode or ASID, is sent again.
+
+Reset
+-----
+
+Reset clears every control flop and starts the predictor sweeps. While reset is asserted no port
+takes or offers a transfer. The SRAM contents are not reset and are never read before they are
+written or swept. The block has one reset domain, so a reset always resets every unit together
+with the outside devices.
+
+Targets and how they are measured
+---------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - target
+     - limit
+     - measured by
+   * - delivery from the micro-op cache
+     - at least 90 % of decode width over 10,000 cycles of loop code
+     - ``make test`` (loop programs), once the micro-op cache exists
+   * - redirect penalty
+     - 4 cycles on a micro-op cache hit, 8 on an instruction cache hit
+     - ``make test`` (redirect timing in the back-end model)
+   * - conditional MPKI
+     - within 5 % of the reference model and at most 0.7 times a gshare of equal storage
+     - ``make test`` (branch-heavy programs)
+   * - flops outside SRAM macros
+     - under 48 Kbit large and 24 Kbit small
+     - ``make synth``
+
+Loops whose blocks average fewer than 7.2 micro-ops cannot reach the delivery target at one block
+per cycle, because one block is delivered per cycle.
+
+Later work
+----------
+
+The following units are specified by the architecture plan and are not built yet: TAGE with its
+folded-history checkpoints, the return stack, the micro-op cache with its inclusion rules, the
+indirect predictor and next-line prefetch. The rules below are part of their specification and
+come from the design review.
+
+- A micro-op cache line stores the pre-decode summary of its block. On a hit it is written to the
+  FTQ entry and the pre-decode check is applied before the block's micro-ops are released.
+- A line records whether its block began with a pending first half, and a hit requires that to
+  equal the current pending state.
+- Every instruction-cache eviction and fence.i is applied to the fill buffer and to blocks between
+  the instruction-cache read and the fill, cancelling their fills.
+- Micro-ops of a block are released from the queue only after its S2 result.
+- A prefetch of line L+1 is made only when L+1 lies in the same page as L, by the ITLB entry's page
+  size.
