@@ -112,7 +112,6 @@ module sq_sram_sp #(
   end else begin : g_macros
 
     logic [RowBits-1:0] row_sel;
-    logic [RowBits-1:0] row_sel_q;
     logic [TileAddrBits-1:0] tile_addr;
     logic [Cols*TileBits-1:0] wdata_wide;
     logic [Rows-1:0][Cols*TileBits-1:0] rdata_rows;
@@ -125,10 +124,6 @@ module sq_sram_sp #(
 
     assign tile_addr  = TileAddrBits'(addr_i);
     assign wdata_wide = (Cols * TileBits)'(wdata_i);
-
-    always_ff @(posedge clk_i) begin
-      if (req_i) row_sel_q <= row_sel;
-    end
 
     for (genvar row = 0; row < Rows; row++) begin : g_row
       for (genvar col = 0; col < Cols; col++) begin : g_col
@@ -151,7 +146,15 @@ module sq_sram_sp #(
       end
     end
 
-    assign rdata_o = Width'(rdata_rows[row_sel_q]);
+    if (Rows > 1) begin : g_row_mux
+      logic [RowBits-1:0] row_sel_q;
+      always_ff @(posedge clk_i) begin
+        if (req_i) row_sel_q <= row_sel;
+      end
+      assign rdata_o = Width'(rdata_rows[row_sel_q]);
+    end else begin : g_row_single
+      assign rdata_o = Width'(rdata_rows[0]);
+    end
 
   end
 

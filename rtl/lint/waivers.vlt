@@ -1,7 +1,7 @@
 `verilator_config
 
 // Assertions name the reset in disable iff, which Verilator counts as a synchronous use of it.
-lint_off -rule SYNCASYNCNET -match "*rst_ni*"
+lint_off -rule SYNCASYNCNET -file "*" -match "*rst_ni*"
 
 // The package holds the definitions of both builds and of units that are added later.
 lint_off -rule UNUSEDPARAM -file "*sq_pkg.sv"
