@@ -1,0 +1,3 @@
+-F common.f
+../../../rtl/sq_bim.sv
+tb_bim.sv

@@ -1,0 +1,3 @@
+-F common.f
+../../../rtl/sq_btb.sv
+tb_btb.sv

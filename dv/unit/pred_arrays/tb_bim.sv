@@ -1,0 +1,550 @@
+// Unit testbench of the bimodal predictor against a behavioural model of its counter rows
+module tb_bim;
+  import sq_pkg::*;
+
+  parameter bit Small = 1'b0;
+  parameter int unsigned RandomCycles = 20000;
+
+  localparam sq_cfg_t Cfg = Small ? SqSmallCfg : SqLargeCfg;
+  localparam int unsigned Halfwords = Cfg.FetchBytes / 2;
+  localparam int unsigned Banks = Cfg.PredBanks;
+  localparam int unsigned PacketBits = $clog2(Cfg.FetchBytes);
+  localparam int unsigned IndexBits = $clog2(Cfg.BimRows);
+  localparam int unsigned BankBits = $clog2(Banks);
+  localparam int unsigned RowBits = IndexBits - BankBits;
+  localparam int unsigned Rows = Cfg.BimRows / Banks;
+  localparam int unsigned Depth = Cfg.UpdQueueDepth;
+  localparam int unsigned StealLatency = Cfg.UpdMaxWait + 1;
+
+  typedef logic [Halfwords-1:0] counter_row_t;
+
+  // DUT
+  logic clk;
+  logic rst_n;
+  logic enable;
+  logic req_valid;
+  sq_vaddr_t req_pc;
+  logic resp_valid;
+  counter_row_t resp_p;
+  counter_row_t resp_h;
+  sq_pred_update_t update;
+  logic drop;
+  logic busy;
+
+  sq_bim #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .enable_i    (enable),
+      .req_valid_i (req_valid),
+      .req_pc_i    (req_pc),
+      .resp_valid_o(resp_valid),
+      .resp_p_o    (resp_p),
+      .resp_h_o    (resp_h),
+      .update_i    (update),
+      .drop_o      (drop),
+      .busy_o      (busy)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  // SRAM pins and the update/prediction bank use
+  logic [Banks-1:0] p_req;
+  logic [Banks-1:0] p_we;
+  logic [Banks-1:0][RowBits-1:0] p_addr;
+  counter_row_t [Banks-1:0] p_wdata;
+  logic [Banks-1:0] h_req;
+  logic [Banks-1:0] h_we;
+  logic [Banks-1:0][RowBits-1:0] h_addr;
+  counter_row_t [Banks-1:0] h_wdata;
+  logic [Banks-1:0] bank_update;
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_probe_bank
+    assign p_req[bank]   = dut.g_bank[bank].u_p.req_i;
+    assign p_we[bank]    = dut.g_bank[bank].u_p.we_i;
+    assign p_addr[bank]  = dut.g_bank[bank].u_p.addr_i;
+    assign p_wdata[bank] = dut.g_bank[bank].u_p.wdata_i;
+    assign h_req[bank]   = dut.g_bank[bank].u_h.req_i;
+    assign h_we[bank]    = dut.g_bank[bank].u_h.we_i;
+    assign h_addr[bank]  = dut.g_bank[bank].u_h.addr_i;
+    assign h_wdata[bank] = dut.g_bank[bank].u_h.wdata_i;
+  end
+  assign bank_update = dut.bank_update;
+
+  // Reference rows and expected updates
+  typedef struct {
+    logic [1:0]   valid;
+    sq_hw_t [1:0] offset;
+    logic [1:0]   taken;
+  } exp_update_t;
+
+  typedef exp_update_t exp_queue_t[$];
+
+  counter_row_t model_p[int];
+  counter_row_t model_h[int];
+  exp_queue_t pending[int];
+
+  int unsigned seed;
+  int unsigned cycle;
+  int unsigned errors;
+  int unsigned sent;
+  int unsigned filtered;
+  int unsigned landed;
+  int unsigned p_flips;
+  int unsigned dropped;
+  int unsigned refused;
+  int unsigned checked_reads;
+  int unsigned taken_bits_seen;
+  int unsigned refuse_log[$];
+  int unsigned land_log[$];
+  int unsigned sweep_cycles;
+
+  function automatic int unsigned row_of(input sq_vaddr_t pc);
+    return int'(pc[PacketBits+:IndexBits]);
+  endfunction
+
+  function automatic counter_row_t get_p(input int unsigned row);
+    return model_p.exists(int'(row)) ? model_p[int'(row)] : '0;
+  endfunction
+
+  function automatic counter_row_t get_h(input int unsigned row);
+    return model_h.exists(int'(row)) ? model_h[int'(row)] : '0;
+  endfunction
+
+  function automatic int pending_total();
+    int total;
+    total = 0;
+    foreach (pending[key]) total += pending[key].size();
+    return total;
+  endfunction
+
+  task automatic fail(input string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+  endtask
+
+  // Filter: a branch is left out when its counter already sat strongly on the outcome
+  function automatic exp_update_t ref_update(input sq_pred_update_t upd);
+    exp_update_t result;
+    for (int slot = 0; slot < 2; slot++) begin
+      logic captured;
+      captured = upd.meta.bim.valid[slot] && upd.pred_slots[slot].valid &&
+          upd.pred_slots[slot].offset == upd.pd.cfi[slot].offset;
+      result.valid[slot] = upd.valid && upd.pd.cfi[slot].valid && upd.pd.cfi[slot].kind == SqCfiBranch &&
+          !(captured && upd.meta.bim.p[slot] == upd.br_taken[slot] &&
+            upd.meta.bim.h[slot] == upd.br_taken[slot]);
+      result.offset[slot] = upd.pd.cfi[slot].offset;
+      result.taken[slot] = upd.br_taken[slot];
+    end
+    return result;
+  endfunction
+
+  // Split counter: H takes the outcome, P follows a wrong outcome on a weak counter
+  task automatic apply(input exp_update_t upd, inout counter_row_t p, inout counter_row_t h);
+    for (int slot = 0; slot < 2; slot++) begin
+      if (upd.valid[slot]) begin
+        int pos;
+        pos = int'(upd.offset[slot]);
+        case ({
+          p[pos], h[pos], upd.taken[slot]
+        })
+          3'b001:  h[pos] = 1'b1;
+          3'b011: begin
+            p[pos] = 1'b1;
+            h[pos] = 1'b1;
+          end
+          3'b010:  h[pos] = 1'b0;
+          3'b100: begin
+            p[pos] = 1'b0;
+            h[pos] = 1'b0;
+          end
+          3'b101:  h[pos] = 1'b1;
+          3'b110:  h[pos] = 1'b0;
+          default: ;
+        endcase
+      end
+    end
+  endtask
+
+  // Stimulus
+  sq_vaddr_t   upper_pool[2];
+  int unsigned row_span;
+
+  function automatic sq_vaddr_t random_pc(input int bank);
+    sq_vaddr_t   pc;
+    int unsigned row;
+    pc  = upper_pool[$urandom_range(1)];
+    row = $urandom_range(row_span - 1);
+    if (bank >= 0) row = (row & ~(Banks - 1)) | unsigned'(bank);
+    pc[PacketBits+:IndexBits] = IndexBits'(row);
+    pc[PacketBits-1:0] = PacketBits'({$urandom_range(Halfwords - 1), 1'b0});
+    return pc;
+  endfunction
+
+  function automatic sq_pred_update_t random_update(input int bank, input logic force_send);
+    sq_pred_update_t upd;
+    int unsigned offset;
+    counter_row_t p;
+    counter_row_t h;
+    upd = '0;
+    upd.valid = 1'b1;
+    upd.pc = random_pc(bank);
+    offset = int'(upd.pc[PacketBits-1:1]);
+    p = get_p(row_of(upd.pc));
+    h = get_h(row_of(upd.pc));
+    for (int slot = 0; slot < 2; slot++) begin
+      offset = offset + $urandom_range(1);
+      if (offset >= Halfwords || $urandom_range(3) == 0) break;
+      upd.pd.cfi[slot].valid = 1'b1;
+      upd.pd.cfi[slot].offset = sq_hw_t'(offset);
+      upd.pd.cfi[slot].kind = ($urandom_range(3) != 0) ? SqCfiBranch :
+          sq_cfi_e'($urandom_range(7, 2));
+      upd.br_taken[slot] = $urandom_range(1);
+      // Prediction-time counters: mostly the model's current state
+      upd.pred_slots[slot].valid = $urandom_range(7) != 0;
+      upd.pred_slots[slot].offset = ($urandom_range(7) != 0) ? sq_hw_t'(offset) :
+          sq_hw_t'($urandom);
+      upd.pred_slots[slot].kind = upd.pd.cfi[slot].kind;
+      upd.meta.bim.valid[slot] = $urandom_range(7) != 0;
+      upd.meta.bim.p[slot] = ($urandom_range(7) != 0) ? p[offset] : 1'($urandom);
+      upd.meta.bim.h[slot] = ($urandom_range(7) != 0) ? h[offset] : 1'($urandom);
+      offset++;
+    end
+    if (force_send) begin
+      upd.pd.cfi[0].valid = 1'b1;
+      upd.pd.cfi[0].offset = upd.pc[PacketBits-1:1];
+      upd.pd.cfi[0].kind = SqCfiBranch;
+      upd.meta.bim.valid[0] = 1'b0;
+    end
+    upd.taken = $urandom_range(1);
+    upd.end_offset = sq_hw_t'($urandom_range(Halfwords - 1));
+    upd.target = {$urandom, $urandom};
+    upd.mispredict = $urandom_range(1);
+    return upd;
+  endfunction
+
+  // Checker, in the middle of every cycle
+  logic exp_valid;
+  logic exp_read;
+  counter_row_t exp_p;
+  counter_row_t exp_h;
+  logic sweep_seen;
+
+  always @(negedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      model_p.delete();
+      model_h.delete();
+      pending.delete();
+      exp_valid = 1'b0;
+      exp_read = 1'b0;
+      sweep_seen = 1'b0;
+      sweep_cycles = 0;
+      if (resp_valid || drop) fail("response or drop while in reset");
+    end else begin
+      // Response to the read of the previous cycle
+      if (resp_valid !== exp_valid) begin
+        fail($sformatf("resp_valid %b, expected %b", resp_valid, exp_valid));
+      end else if (exp_valid) begin
+        checked_reads++;
+        taken_bits_seen += $countones(resp_p);
+        if (resp_p !== exp_p || resp_h !== exp_h) begin
+          fail($sformatf("read P %b H %b, expected P %b H %b", resp_p, resp_h, exp_p, exp_h));
+        end
+      end else if (resp_p != '0 || resp_h != '0) begin
+        fail("counter bits without a response");
+      end
+
+      // Sweep: both arrays of every bank write zero
+      if (busy) begin
+        sweep_cycles++;
+        sweep_seen = 1'b1;
+        if (p_req != '1 || p_we != '1 || h_req != '1 || h_we != '1)
+          fail("sweep does not write every bank");
+        for (int unsigned bank = 0; bank < Banks; bank++) begin
+          if (p_wdata[bank] != '0 || h_wdata[bank] != '0 ||
+              p_addr[bank] != RowBits'(sweep_cycles - 1) || h_addr[bank] != RowBits'(sweep_cycles - 1)) begin
+            fail("sweep writes a wrong row or data");
+          end
+        end
+      end else if (sweep_seen) begin
+        sweep_seen = 1'b0;
+        if (sweep_cycles != Rows) fail($sformatf("sweep took %0d cycles", sweep_cycles));
+      end
+
+      // Update writes of this cycle land in the model
+      if (!busy) begin
+        for (int unsigned bank = 0; bank < Banks; bank++) begin
+          if (bank_update[bank] && !h_req[bank]) fail("update without an H access");
+          if (p_we[bank] && !(h_req[bank] && h_we[bank])) fail("P written without H");
+          if (h_req[bank] && h_we[bank]) begin
+            int unsigned  row;
+            counter_row_t p;
+            counter_row_t h;
+            exp_update_t  expected;
+            row = h_addr[bank] * Banks + bank;
+            if (!pending.exists(int'(row)) || pending[int'(row)].size() == 0) begin
+              fail($sformatf("unexpected write to row %0d", row));
+            end else begin
+              expected = pending[int'(row)].pop_front();
+              p = get_p(row);
+              h = get_h(row);
+              apply(expected, p, h);
+              if (h_wdata[bank] !== h) begin
+                fail($sformatf("row %0d H written %b, expected %b", row, h_wdata[bank], h));
+              end
+              if (p_req[bank]) begin
+                if (p_addr[bank] != h_addr[bank] || p_wdata[bank] !== p) begin
+                  fail($sformatf("row %0d P written %b, expected %b", row, p_wdata[bank], p));
+                end
+                if (p == get_p(row)) fail("P written without a change");
+                p_flips++;
+              end else if (p != get_p(row)) begin
+                fail($sformatf("row %0d P kept %b, expected %b", row, get_p(row), p));
+              end
+              model_p[int'(row)] = p;
+              model_h[int'(row)] = h;
+              landed++;
+              land_log.push_back(cycle);
+            end
+          end
+        end
+      end
+
+      // Read issued in this cycle
+      exp_read  = req_valid;
+      exp_valid = req_valid && enable && !busy && !bank_update[req_pc[PacketBits+:BankBits]];
+      if (req_valid && enable && !busy && !exp_valid) begin
+        refused++;
+        refuse_log.push_back(cycle);
+      end
+      exp_p = get_p(row_of(req_pc));
+      exp_h = get_h(row_of(req_pc));
+
+      // Update of this cycle
+      if (update.valid) begin
+        exp_update_t expected;
+        expected = ref_update(update);
+        if (drop && expected.valid == '0) fail("drop of an update that changes nothing");
+        if (expected.valid == '0) begin
+          filtered++;
+        end else begin
+          sent++;
+          if (drop) begin
+            dropped++;
+          end else begin
+            if (busy) fail("update accepted during the sweep");
+            pending[row_of(update.pc)].push_back(expected);
+          end
+        end
+      end else if (drop) begin
+        fail("drop without an update");
+      end
+    end
+  end
+
+  // Drivers
+  task automatic idle();
+    req_valid = 1'b0;
+    update = '0;
+  endtask
+
+  task automatic step();
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic do_reset(input int unsigned cycles);
+    rst_n = 1'b0;
+    idle();
+    repeat (cycles) step();
+    rst_n = 1'b1;
+  endtask
+
+  task automatic drain();
+    int unsigned waited;
+    idle();
+    waited = 0;
+    while (pending_total() != 0 && waited < 200) begin
+      step();
+      waited++;
+    end
+    step();
+    if (pending_total() != 0) fail("updates never landed");
+  endtask
+
+  task automatic wait_sweep();
+    idle();
+    step();
+    while (busy) step();
+  endtask
+
+  task automatic random_traffic(input int unsigned cycles, input int unsigned update_pct,
+                                input logic one_bank);
+    int bank;
+    bank = one_bank ? int'($urandom_range(Banks - 1)) : -1;
+    for (int unsigned i = 0; i < cycles; i++) begin
+      req_valid = $urandom_range(99) < 80;
+      req_pc = random_pc(bank);
+      enable = $urandom_range(99) != 0;
+      update = '0;
+      if ($urandom_range(99) < update_pct) begin
+        update = random_update((one_bank && $urandom_range(1) == 0) ? bank : -1, 1'b0);
+      end
+      step();
+    end
+    idle();
+  endtask
+
+  task automatic read_all();
+    enable = 1'b1;
+    for (int unsigned row = 0; row < Cfg.BimRows; row++) begin
+      req_valid = 1'b1;
+      req_pc = upper_pool[0];
+      req_pc[PacketBits+:IndexBits] = IndexBits'(row);
+      step();
+    end
+    idle();
+    step();
+  endtask
+
+  // Read and write phases each wait their full time behind reads of the bank
+  task automatic steal_test();
+    int unsigned bank;
+    int unsigned start;
+    int unsigned refused_before;
+    drain();
+    bank = $urandom_range(Banks - 1);
+    enable = 1'b1;
+    req_valid = 1'b1;
+    req_pc = random_pc(int'(bank));
+    update = random_update(int'(bank), 1'b1);
+    refused_before = refused;
+    refuse_log.delete();
+    land_log.delete();
+    step();
+    start  = cycle;
+    update = '0;
+    repeat (2 * StealLatency + 4) step();
+    idle();
+    if (land_log.size() != 1 || land_log[0] != start + 2 * StealLatency + 1) begin
+      fail($sformatf(
+           "update behind reads of its bank landed %0d times, first after %0d cycles",
+           land_log.size(),
+           (land_log.size() > 0) ? land_log[0] - start : 0
+           ));
+    end
+    if (refuse_log.size() != 2 || refuse_log[0] != start + StealLatency ||
+        refuse_log[1] != land_log[0]) begin
+      fail("read-modify-write did not refuse exactly its two stolen predictions");
+    end
+    drain();
+  endtask
+
+  task automatic drop_test();
+    int unsigned bank;
+    int unsigned dropped_before;
+    drain();
+    bank = $urandom_range(Banks - 1);
+    enable = 1'b1;
+    req_valid = 1'b1;
+    req_pc = random_pc(int'(bank));
+    dropped_before = dropped;
+    for (int unsigned i = 0; i <= Depth; i++) begin
+      update = random_update(int'(bank), 1'b1);
+      step();
+    end
+    update = '0;
+    if (dropped != dropped_before + 1) begin
+      fail($sformatf(
+           "%0d drops for %0d updates into an empty queue of %0d",
+           dropped - dropped_before,
+           Depth + 1,
+           Depth
+           ));
+    end
+    repeat (2 * Depth * (StealLatency + 1) + 4) step();
+    idle();
+    if (pending_total() != 0) fail("queued updates did not land behind a busy bank");
+  endtask
+
+  // Train one branch: not-taken, taken, taken must move the counter to strongly taken
+  task automatic counter_test();
+    sq_pred_update_t upd;
+    counter_row_t p;
+    counter_row_t h;
+    drain();
+    upd = random_update(-1, 1'b1);
+    upd.pd.cfi[1].valid = 1'b0;
+    for (int i = 0; i < 3; i++) begin
+      upd.br_taken[0] = i != 0;
+      update = upd;
+      step();
+      update = '0;
+      drain();
+    end
+    p = get_p(row_of(upd.pc));
+    h = get_h(row_of(upd.pc));
+    if (!p[upd.pd.cfi[0].offset] || !h[upd.pd.cfi[0].offset]) fail("counter not strongly taken");
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    for (int i = 0; i < 2; i++) upper_pool[i] = {$urandom, $urandom};
+    row_span = 16;
+    errors   = 0;
+    enable   = 1'b1;
+    req_pc   = '0;
+    idle();
+
+    do_reset(3);
+    for (int unsigned i = 0; i < 20; i++) begin
+      req_valid = 1'b1;
+      req_pc = random_pc(-1);
+      update = random_update(-1, 1'b1);
+      step();
+    end
+    wait_sweep();
+    if (dropped == 0) fail("no update dropped during the sweep");
+    read_all();
+
+    for (int unsigned i = 0; i < 8; i++) steal_test();
+    for (int unsigned i = 0; i < 4; i++) drop_test();
+    for (int unsigned i = 0; i < 4; i++) counter_test();
+
+    random_traffic(RandomCycles / 2, 60, 1'b0);
+    drain();
+    random_traffic(RandomCycles / 4, 90, 1'b1);
+    drain();
+    row_span = Cfg.BimRows;
+    random_traffic(RandomCycles / 4, 70, 1'b0);
+    drain();
+    read_all();
+
+    // Reset in mid-traffic: the sweep must clear what was written
+    row_span = 16;
+    random_traffic(500, 70, 1'b0);
+    #3;
+    do_reset(2);
+    wait_sweep();
+    read_all();
+    random_traffic(2000, 60, 1'b0);
+    drain();
+    read_all();
+
+    $display(
+        "tb_bim: small %0d, %0d updates sent, %0d filtered, %0d landed (%0d with P flips), %0d dropped, %0d reads checked (%0d P bits set), %0d refused",
+        Small, sent, filtered, landed, p_flips, dropped, checked_reads, taken_bits_seen, refused);
+    if (errors != 0 || landed == 0 || p_flips == 0 || filtered == 0 || taken_bits_seen == 0 ||
+        refused == 0) begin
+      $error("tb_bim FAILED with %0d errors", errors);
+      $fatal(1);
+    end
+    $display("tb_bim PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,297 @@
+// Bimodal base predictor: BimRows rows of one split counter per halfword position, with the
+// direction (P) and hysteresis (H) bits in separate single-port SRAMs, both banked by the low row
+// bits. A prediction reads P and H of one row in S0. A commit update that would change a counter
+// waits in one queue for all banks, reads both rows when its bank is free, and writes H (and P when
+// a bit of P flips) in a later free cycle. A reset sweep clears every counter to strongly not-taken.
+module sq_bim
+  import sq_pkg::*;
+#(
+    parameter sq_cfg_t Cfg = SqLargeCfg
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic enable_i,
+
+    // Prediction read (S0) and response (S1)
+    input  logic                             req_valid_i,
+    input  sq_vaddr_t                        req_pc_i,
+    output logic                             resp_valid_o,
+    output logic      [Cfg.FetchBytes/2-1:0] resp_p_o,
+    output logic      [Cfg.FetchBytes/2-1:0] resp_h_o,
+
+    // Commit update
+    input  sq_pred_update_t update_i,
+    output logic            drop_o,
+    output logic            busy_o
+);
+
+  localparam int unsigned Halfwords = Cfg.FetchBytes / 2;
+  localparam int unsigned Banks = Cfg.PredBanks;
+  localparam int unsigned PacketBits = $clog2(Cfg.FetchBytes);
+  localparam int unsigned IndexBits = $clog2(Cfg.BimRows);
+  localparam int unsigned BankBits = $clog2(Banks);
+  localparam int unsigned RowBits = IndexBits - BankBits;
+  localparam int unsigned Rows = Cfg.BimRows / Banks;
+
+  typedef logic [Halfwords-1:0] counter_row_t;
+
+  // One branch of an update: position and outcome
+  typedef struct packed {
+    logic   valid;
+    sq_hw_t offset;
+    logic   taken;
+  } bim_branch_t;
+
+  typedef bim_branch_t [1:0] bim_branch_pair_t;
+
+  typedef struct packed {
+    logic p_write;
+    counter_row_t p;
+    counter_row_t h;
+  } bim_row_write_t;
+
+  localparam int unsigned BranchPairBits = $bits(bim_branch_pair_t);
+  localparam int unsigned RowWriteBits = $bits(bim_row_write_t);
+  localparam int unsigned DataBits = (RowWriteBits > BranchPairBits) ? RowWriteBits : BranchPairBits;
+
+  // Reset sweep
+  logic sweep_q;
+  logic [RowBits-1:0] sweep_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_q <= 1'b1;
+      sweep_row_q <= '0;
+    end else if (sweep_q) begin
+      sweep_row_q <= sweep_row_q + 1'b1;
+      if (sweep_row_q == RowBits'(Rows - 1)) sweep_q <= 1'b0;
+    end
+  end
+
+  assign busy_o = sweep_q;
+
+  // No-change filter: skip a branch whose counter was strong in its outcome at prediction time
+  bim_branch_pair_t update_branch;
+  logic update_send;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      logic captured;
+      logic settled;
+      captured = update_i.pred_slots[slot].valid && update_i.meta.bim.valid[slot] &&
+          update_i.pred_slots[slot].offset == update_i.pd.cfi[slot].offset;
+      settled = update_i.meta.bim.p[slot] == update_i.br_taken[slot] &&
+          update_i.meta.bim.h[slot] == update_i.br_taken[slot];
+      update_branch[slot].valid = update_i.pd.cfi[slot].valid &&
+          update_i.pd.cfi[slot].kind == SqCfiBranch && !(captured && settled);
+      update_branch[slot].offset = update_i.pd.cfi[slot].offset;
+      update_branch[slot].taken = update_i.br_taken[slot];
+    end
+    update_send = update_i.valid && (update_branch[0].valid || update_branch[1].valid);
+  end
+
+  // Update queue
+  logic pred_want;
+  logic pred_grant;
+  logic pred_go;
+  logic [BankBits-1:0] pred_bank;
+  logic [RowBits-1:0] pred_row;
+  logic queue_drop;
+  logic issue_valid;
+  logic issue_write;
+  logic [BankBits-1:0] issue_bank;
+  logic [RowBits-1:0] issue_row;
+  logic [DataBits-1:0] issue_data;
+  logic rmw_valid;
+  logic [BankBits-1:0] rmw_bank;
+  logic [DataBits-1:0] rmw_data;
+  logic [DataBits-1:0] rmw_wdata;
+  logic [$clog2(Cfg.UpdQueueDepth+1)-1:0] queue_count;
+
+  assign pred_bank = req_pc_i[PacketBits+:BankBits];
+  assign pred_row  = req_pc_i[PacketBits+BankBits+:RowBits];
+  assign pred_want = req_valid_i && enable_i && !sweep_q;
+  assign pred_go   = pred_want && pred_grant;
+
+  sq_pred_updq #(
+      .Cfg     (Cfg),
+      .RowBits (RowBits),
+      .DataBits(DataBits),
+      .Rmw     (1'b1)
+  ) u_updq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_valid_i (update_send && !sweep_q),
+      .push_bank_i  (update_i.pc[PacketBits+:BankBits]),
+      .push_row_i   (update_i.pc[PacketBits+BankBits+:RowBits]),
+      .push_data_i  (DataBits'(update_branch)),
+      .push_drop_o  (queue_drop),
+      .pred_valid_i (pred_want),
+      .pred_bank_i  (pred_bank),
+      .pred_grant_o (pred_grant),
+      .issue_valid_o(issue_valid),
+      .issue_write_o(issue_write),
+      .issue_bank_o (issue_bank),
+      .issue_row_o  (issue_row),
+      .issue_data_o (issue_data),
+      .rmw_valid_o  (rmw_valid),
+      .rmw_bank_o   (rmw_bank),
+      .rmw_data_o   (rmw_data),
+      .rmw_wdata_i  (rmw_wdata),
+      .count_o      (queue_count)
+  );
+
+  assign drop_o = queue_drop || (update_send && sweep_q);
+
+  // Banks of P and H
+  counter_row_t [Banks-1:0] p_rdata;
+  counter_row_t [Banks-1:0] h_rdata;
+  logic [Banks-1:0] bank_pred_read;
+  logic [Banks-1:0] bank_update;
+  bim_row_write_t issue_row_write;
+
+  assign issue_row_write = bim_row_write_t'(issue_data[RowWriteBits-1:0]);
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+    logic [RowBits-1:0] addr;
+    logic write;
+    logic p_req;
+    logic h_req;
+
+    assign bank_pred_read[bank] = pred_go && pred_bank == BankBits'(bank);
+    assign bank_update[bank] = issue_valid && issue_bank == BankBits'(bank);
+    assign addr = sweep_q ? sweep_row_q : (bank_update[bank] ? issue_row : pred_row);
+    assign write = sweep_q || (bank_update[bank] && issue_write);
+    assign h_req = sweep_q || bank_pred_read[bank] || bank_update[bank];
+    assign p_req = sweep_q || bank_pred_read[bank] ||
+        (bank_update[bank] && (!issue_write || issue_row_write.p_write));
+
+    sq_sram_sp #(
+        .Depth(Rows),
+        .Width(Halfwords)
+    ) u_p (
+        .clk_i  (clk_i),
+        .req_i  (p_req),
+        .we_i   (write),
+        .addr_i (addr),
+        .wdata_i(sweep_q ? '0 : issue_row_write.p),
+        .rdata_o(p_rdata[bank])
+    );
+
+    sq_sram_sp #(
+        .Depth(Rows),
+        .Width(Halfwords)
+    ) u_h (
+        .clk_i  (clk_i),
+        .req_i  (h_req),
+        .we_i   (write),
+        .addr_i (addr),
+        .wdata_i(sweep_q ? '0 : issue_row_write.h),
+        .rdata_o(h_rdata[bank])
+    );
+  end
+
+  // Counter update on the row read in the previous cycle
+  bim_branch_pair_t rmw_branch;
+  bim_row_write_t   rmw_row_write;
+
+  always_comb begin
+    counter_row_t p_old;
+    p_old = p_rdata[rmw_bank];
+    rmw_branch = bim_branch_pair_t'(rmw_data[BranchPairBits-1:0]);
+    rmw_row_write.p = p_old;
+    rmw_row_write.h = h_rdata[rmw_bank];
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      if (rmw_branch[slot].valid) begin
+        for (int unsigned pos = 0; pos < Halfwords; pos++) begin
+          if (rmw_branch[slot].offset == sq_hw_t'(pos)) begin
+            // A wrong direction on a weak counter flips P
+            if (p_old[pos] != rmw_branch[slot].taken && rmw_row_write.h[pos] != p_old[pos]) begin
+              rmw_row_write.p[pos] = rmw_branch[slot].taken;
+            end
+            rmw_row_write.h[pos] = rmw_branch[slot].taken;
+          end
+        end
+      end
+    end
+    rmw_row_write.p_write = rmw_row_write.p != p_old;
+    rmw_wdata = DataBits'(rmw_row_write);
+  end
+
+  // S1
+  logic resp_valid_q;
+  logic [BankBits-1:0] resp_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resp_valid_q <= 1'b0;
+    end else begin
+      resp_valid_q <= pred_go;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pred_go) resp_bank_q <= pred_bank;
+  end
+
+  assign resp_valid_o = resp_valid_q;
+  assign resp_p_o = resp_valid_q ? p_rdata[resp_bank_q] : '0;
+  assign resp_h_o = resp_valid_q ? h_rdata[resp_bank_q] : '0;
+
+  // Assertions
+  a_one_access_per_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (bank_pred_read & bank_update) == '0)
+  else $error("bimodal bank read by prediction and update in one cycle");
+
+  a_sweep_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sweep_q |-> bank_pred_read == '0 && bank_update == '0)
+  else $error("bimodal access during the reset sweep");
+
+  a_rmw_data_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rmw_valid |-> !$isunknown(
+      {p_rdata[rmw_bank], h_rdata[rmw_bank]}
+  ))
+  else $error("bimodal row read returned unknown data");
+
+  a_drop_only_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drop_o |-> sweep_q || queue_count == $bits(
+      queue_count
+  )'(Cfg.UpdQueueDepth))
+  else $error("bimodal update dropped with room in the queue");
+
+  a_refused_only_stolen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pred_want && !pred_go |-> bank_update[pred_bank])
+  else $error("bimodal prediction refused without an update on its bank");
+
+  a_rmw_holds_branches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rmw_valid |-> rmw_data[DataBits-1:BranchPairBits] == '0)
+  else $error("bimodal row read for an entry that holds no branches");
+
+  a_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {req_valid_i, enable_i, update_i.valid, resp_valid_o, drop_o, busy_o}
+  ))
+  else $error("unknown valid on bimodal ports");
+
+  a_req_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i |-> !$isunknown(req_pc_i))
+  else $error("unknown bimodal request PC");
+
+  a_update_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) update_i.valid |-> !$isunknown(
+      {
+        update_i.pc,
+        update_i.taken,
+        update_i.end_offset,
+        update_i.target,
+        update_i.br_taken,
+        update_i.mispredict
+      }
+  ))
+  else $error("unknown field in a bimodal update");
+
+endmodule

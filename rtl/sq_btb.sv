@@ -1,0 +1,328 @@
+// Main BTB: BtbSets sets of BtbWays block entries, split into PredBanks banks by the low set bits.
+// Each way of a bank is its own single-port SRAM, so a prediction reads the four ways of one set in
+// S0 and compares partial tags in S1, and an update writes one whole way with no read. Commit
+// updates that would change the entry wait in one queue for all banks, and a reset sweep zeroes
+// every set.
+module sq_btb
+  import sq_pkg::*;
+#(
+    parameter sq_cfg_t Cfg = SqLargeCfg
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic enable_i,
+
+    // Prediction read (S0) and response (S1)
+    input  logic                req_valid_i,
+    input  sq_vaddr_t           req_pc_i,
+    output logic                resp_valid_o,
+    output logic                resp_hit_o,
+    output logic          [1:0] resp_way_o,
+    output sq_btb_entry_t       resp_entry_o,
+
+    // Commit update
+    input  sq_pred_update_t update_i,
+    output logic            drop_o,
+    output logic            busy_o
+);
+
+  localparam int unsigned Ways = Cfg.BtbWays;
+  localparam int unsigned Banks = Cfg.PredBanks;
+  localparam int unsigned PacketBits = $clog2(Cfg.FetchBytes);
+  localparam int unsigned SetBits = $clog2(Cfg.BtbSets);
+  localparam int unsigned BankBits = $clog2(Banks);
+  localparam int unsigned RowBits = SetBits - BankBits;
+  localparam int unsigned Rows = Cfg.BtbSets / Banks;
+  localparam int unsigned WayBits = 2;
+  localparam int unsigned TagLsb = PacketBits + SetBits;
+  localparam int unsigned EntryBits = $bits(sq_btb_entry_t);
+  localparam int unsigned LfsrBits = 8;
+
+  typedef struct packed {
+    logic [WayBits-1:0] way;
+    sq_btb_entry_t entry;
+  } btb_write_t;
+
+  localparam int unsigned WriteBits = $bits(btb_write_t);
+
+  // Partial tag: packet address bits above the set index, xor-folded
+  function automatic logic [BtbTagBits-1:0] fold_tag(input sq_vaddr_t pc);
+    logic [BtbTagBits-1:0] tag;
+    tag = '0;
+    for (int unsigned pos = TagLsb; pos < VaddrBits; pos++) begin
+      tag[(pos-TagLsb)%BtbTagBits] = tag[(pos-TagLsb)%BtbTagBits] ^ pc[pos];
+    end
+    return tag;
+  endfunction
+
+  // Reset sweep
+  logic sweep_q;
+  logic [RowBits-1:0] sweep_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_q <= 1'b1;
+      sweep_row_q <= '0;
+    end else if (sweep_q) begin
+      sweep_row_q <= sweep_row_q + 1'b1;
+      if (sweep_row_q == RowBits'(Rows - 1)) sweep_q <= 1'b0;
+    end
+  end
+
+  assign busy_o = sweep_q;
+
+  // Update filter and entry build
+  logic update_send;
+  logic slots_differ;
+  btb_write_t update_write;
+  logic [LfsrBits-1:0] lfsr_q;
+
+  always_comb begin
+    slots_differ = 1'b0;
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      if (update_i.pred_slots[slot].valid != update_i.pd.cfi[slot].valid) slots_differ = 1'b1;
+      if (update_i.pd.cfi[slot].valid &&
+          (update_i.pred_slots[slot].offset != update_i.pd.cfi[slot].offset ||
+           update_i.pred_slots[slot].kind != update_i.pd.cfi[slot].kind)) begin
+        slots_differ = 1'b1;
+      end
+    end
+    update_send = update_i.valid && (update_i.pd.cfi[0].valid || update_i.pd.cfi[1].valid) &&
+        (!update_i.meta.btb.hit || update_i.mispredict || slots_differ);
+
+    update_write.way = update_i.meta.btb.hit ? update_i.meta.btb.way : lfsr_q[WayBits-1:0];
+    update_write.entry.tag = fold_tag(update_i.pc);
+    update_write.entry.cut = update_i.pd.third;
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      update_write.entry.slots[slot] = '0;
+      if (update_i.pd.cfi[slot].valid) begin
+        update_write.entry.slots[slot].valid = 1'b1;
+        update_write.entry.slots[slot].offset = update_i.pd.cfi[slot].offset;
+        update_write.entry.slots[slot].kind = update_i.pd.cfi[slot].kind;
+        update_write.entry.slots[slot].target.lo = update_i.pd.cfi[slot].target_lo;
+        update_write.entry.slots[slot].target.carry = update_i.pd.cfi[slot].carry;
+        // Indirect targets are known only for the slot that ended the block
+        if (update_i.pd.cfi[slot].kind inside {SqCfiRet, SqCfiInd, SqCfiIndCall, SqCfiRetCall} &&
+            update_i.taken && update_i.end_offset == update_i.pd.cfi[slot].offset) begin
+          update_write.entry.slots[slot].target = sq_target_compress(update_i.pc, update_i.target);
+        end
+      end
+    end
+  end
+
+  // Victim way for a block that missed
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lfsr_q <= LfsrBits'(1);
+    end else if (update_send && !update_i.meta.btb.hit) begin
+      lfsr_q <= {lfsr_q[LfsrBits-2:0], lfsr_q[7] ^ lfsr_q[5] ^ lfsr_q[4] ^ lfsr_q[3]};
+    end
+  end
+
+  // Update queue
+  logic pred_want;
+  logic pred_grant;
+  logic pred_go;
+  logic [BankBits-1:0] pred_bank;
+  logic [RowBits-1:0] pred_row;
+  logic queue_drop;
+  logic issue_valid;
+  logic issue_write;
+  logic [BankBits-1:0] issue_bank;
+  logic [RowBits-1:0] issue_row;
+  btb_write_t issue_data;
+  logic rmw_valid;
+  logic [BankBits-1:0] rmw_bank;
+  logic [WriteBits-1:0] rmw_data;
+  logic [$clog2(Cfg.UpdQueueDepth+1)-1:0] queue_count;
+
+  assign pred_bank = req_pc_i[PacketBits+:BankBits];
+  assign pred_row  = req_pc_i[PacketBits+BankBits+:RowBits];
+  assign pred_want = req_valid_i && enable_i && !sweep_q;
+  assign pred_go   = pred_want && pred_grant;
+
+  sq_pred_updq #(
+      .Cfg     (Cfg),
+      .RowBits (RowBits),
+      .DataBits(WriteBits),
+      .Rmw     (1'b0)
+  ) u_updq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_valid_i (update_send && !sweep_q),
+      .push_bank_i  (update_i.pc[PacketBits+:BankBits]),
+      .push_row_i   (update_i.pc[PacketBits+BankBits+:RowBits]),
+      .push_data_i  (update_write),
+      .push_drop_o  (queue_drop),
+      .pred_valid_i (pred_want),
+      .pred_bank_i  (pred_bank),
+      .pred_grant_o (pred_grant),
+      .issue_valid_o(issue_valid),
+      .issue_write_o(issue_write),
+      .issue_bank_o (issue_bank),
+      .issue_row_o  (issue_row),
+      .issue_data_o (issue_data),
+      .rmw_valid_o  (rmw_valid),
+      .rmw_bank_o   (rmw_bank),
+      .rmw_data_o   (rmw_data),
+      .rmw_wdata_i  (rmw_data),
+      .count_o      (queue_count)
+  );
+
+  assign drop_o = queue_drop || (update_send && sweep_q);
+
+  // Banks, one SRAM per way
+  sq_btb_entry_t [Banks-1:0][Ways-1:0] bank_rdata;
+  logic [Banks-1:0] bank_pred_read;
+  logic [Banks-1:0] bank_update;
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+    logic [RowBits-1:0] addr;
+
+    assign bank_pred_read[bank] = pred_go && pred_bank == BankBits'(bank);
+    assign bank_update[bank] = issue_valid && issue_bank == BankBits'(bank);
+    assign addr = sweep_q ? sweep_row_q : (bank_update[bank] ? issue_row : pred_row);
+
+    for (genvar way = 0; way < Ways; way++) begin : g_way
+      logic req;
+      logic [EntryBits-1:0] rdata;
+
+      assign req = sweep_q || bank_pred_read[bank] ||
+          (bank_update[bank] && issue_data.way == WayBits'(way));
+
+      sq_sram_sp #(
+          .Depth(Rows),
+          .Width(EntryBits)
+      ) u_sram (
+          .clk_i  (clk_i),
+          .req_i  (req),
+          .we_i   (sweep_q || bank_update[bank]),
+          .addr_i (addr),
+          .wdata_i(sweep_q ? '0 : issue_data.entry),
+          .rdata_o(rdata)
+      );
+
+      assign bank_rdata[bank][way] = rdata;
+    end
+  end
+
+  // S1 registers
+  logic resp_valid_q;
+  logic [BankBits-1:0] resp_bank_q;
+  logic [BtbTagBits-1:0] resp_tag_q;
+  sq_hw_t resp_start_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resp_valid_q <= 1'b0;
+    end else begin
+      resp_valid_q <= pred_go;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pred_go) begin
+      resp_bank_q  <= pred_bank;
+      resp_tag_q   <= fold_tag(req_pc_i);
+      resp_start_q <= sq_hw_t'(req_pc_i[PacketBits-1:1]);
+    end
+  end
+
+  // S1 tag compare
+  sq_btb_entry_t [Ways-1:0] set_entries;
+  logic [Ways-1:0] way_hit;
+  logic [WayBits-1:0] hit_way;
+  sq_btb_entry_t hit_entry;
+  logic [1:0] slot_used;
+
+  always_comb begin
+    set_entries = bank_rdata[resp_bank_q];
+    for (int unsigned way = 0; way < Ways; way++) begin
+      way_hit[way] = set_entries[way].tag == resp_tag_q &&
+          (set_entries[way].slots[0].valid || set_entries[way].slots[1].valid);
+    end
+    hit_way = '0;
+    for (int way = Ways - 1; way >= 0; way--) begin
+      if (way_hit[way]) hit_way = WayBits'(way);
+    end
+    hit_entry = set_entries[hit_way];
+  end
+
+  // Slots before the start halfword belong to another block of the packet; the rest move to the
+  // front so that slot order matches the pre-decode order of this block.
+  always_comb begin
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      slot_used[slot] = hit_entry.slots[slot].valid && hit_entry.slots[slot].offset >= resp_start_q;
+    end
+    resp_entry_o = '0;
+    if (resp_hit_o) begin
+      resp_entry_o.tag = hit_entry.tag;
+      if (slot_used[0]) begin
+        resp_entry_o.slots[0] = hit_entry.slots[0];
+        resp_entry_o.slots[1] = slot_used[1] ? hit_entry.slots[1] : '0;
+        resp_entry_o.cut = hit_entry.cut && slot_used[1];
+      end else if (slot_used[1]) begin
+        resp_entry_o.slots[0] = hit_entry.slots[1];
+      end
+    end
+  end
+
+  assign resp_valid_o = resp_valid_q;
+  assign resp_hit_o   = resp_valid_q && (way_hit != '0);
+  assign resp_way_o   = resp_hit_o ? hit_way : '0;
+
+  // Assertions
+  a_one_access_per_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (bank_pred_read & bank_update) == '0)
+  else $error("BTB bank read by prediction and update in one cycle");
+
+  a_sweep_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sweep_q |-> bank_pred_read == '0 && bank_update == '0)
+  else $error("BTB access during the reset sweep");
+
+  a_plain_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!issue_valid || issue_write) && !rmw_valid && rmw_bank == '0)
+  else $error("BTB update queue asked for a read");
+
+  a_drop_only_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drop_o |-> sweep_q || queue_count == $bits(
+      queue_count
+  )'(Cfg.UpdQueueDepth))
+  else $error("BTB update dropped with room in the queue");
+
+  a_refused_only_stolen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pred_want && !pred_go |-> bank_update[pred_bank])
+  else $error("BTB prediction refused without an update on its bank");
+
+  a_busy_no_resp :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_q |-> !pred_go)
+  else $error("BTB prediction read during the sweep");
+
+  a_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {req_valid_i, enable_i, update_i.valid, resp_valid_o, resp_hit_o, drop_o, busy_o}
+  ))
+  else $error("unknown valid on BTB ports");
+
+  a_req_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i |-> !$isunknown(req_pc_i))
+  else $error("unknown BTB request PC");
+
+  a_update_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) update_i.valid |-> !$isunknown(
+      {
+        update_i.pc,
+        update_i.taken,
+        update_i.end_offset,
+        update_i.target,
+        update_i.br_taken,
+        update_i.mispredict
+      }
+  ))
+  else $error("unknown field in a BTB update");
+
+endmodule
