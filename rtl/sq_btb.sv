@@ -45,12 +45,17 @@ module sq_btb
 
   localparam int unsigned WriteBits = $bits(btb_write_t);
 
-  // Partial tag: packet address bits above the set index, xor-folded
+  // Partial tag: packet address bits above the set index, xor-folded, and the start halfword.
+  // Blocks that start at different halfwords of one packet keep entries of their own, so a
+  // block entered mid-packet never overwrites the branches of the block before it.
   function automatic logic [BtbTagBits-1:0] fold_tag(input sq_vaddr_t pc);
     logic [BtbTagBits-1:0] tag;
     tag = '0;
     for (int unsigned pos = TagLsb; pos < VaddrBits; pos++) begin
       tag[(pos-TagLsb)%BtbTagBits] = tag[(pos-TagLsb)%BtbTagBits] ^ pc[pos];
+    end
+    for (int unsigned pos = 1; pos < $clog2(Cfg.FetchBytes); pos++) begin
+      tag[BtbTagBits-pos] = tag[BtbTagBits-pos] ^ pc[pos];
     end
     return tag;
   endfunction

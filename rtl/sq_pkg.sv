@@ -141,7 +141,7 @@ package sq_pkg;
     SqCfiRetCall = 3'd7
   } sq_cfi_e;
 
-  // Upper bits of a stored target relative to the branch's own PC
+  // Upper bits of a stored target relative to the start PC of the block that holds it
   typedef enum logic [1:0] {
     SqCarrySame = 2'd0,
     SqCarryInc  = 2'd1,
@@ -435,7 +435,7 @@ package sq_pkg;
     return (idx == FtqIdxBits'(entries - 1)) ? '0 : idx + 1'b1;
   endfunction
 
-  // Expand a stored target against the PC of the instruction that holds it
+  // Expand a stored target against the start PC of its block
   function automatic sq_vaddr_t sq_target_expand(input sq_vaddr_t pc, input sq_target_t target);
     logic [VaddrBits-TargetLoBits-2:0] upper;
     upper = pc[VaddrBits-1:TargetLoBits+1];

@@ -105,6 +105,8 @@ module tb_btb;
       tag  = tag ^ rest[BtbTagBits-1:0];
       rest = rest >> BtbTagBits;
     end
+    // start halfword, bit 1 of the PC into the top tag bit and downwards
+    for (int b = 1; b < PacketBits; b++) tag[BtbTagBits-b] = tag[BtbTagBits-b] ^ pc[b];
     return tag;
   endfunction
 
