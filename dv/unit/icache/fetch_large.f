@@ -1,0 +1,2 @@
+-F common.f
+tb_fetch.sv

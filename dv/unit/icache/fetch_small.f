@@ -1,0 +1,3 @@
++define+SQ_SMALL
+-F common.f
+tb_fetch.sv

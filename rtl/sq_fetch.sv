@@ -1,0 +1,349 @@
+// Fetch stages F0 and F1: translation and instruction cache access for one block per cycle.
+// F0 takes a block from the FTQ, searches the ITLB and reads the cache arrays. F1 compares tags and
+// hands the packet to F2. A block that cannot leave F1 (TLB miss, cache miss, blocked or stalled
+// read) stays there and reads the arrays again, since SRAM data lasts only one cycle.
+module sq_fetch
+  import sq_pkg::*;
+#(
+    parameter sq_cfg_t Cfg = SqLargeCfg,
+    parameter type tlb_req_t = sq_tlb_req_t,
+    parameter type tlb_rsp_t = sq_tlb_rsp_t,
+    parameter type axi_ar_t = sq_axi_ar_t,
+    parameter type axi_r_t = sq_axi_r_large_t,
+    localparam int unsigned FetchBits = Cfg.FetchBytes * 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Blocks from the FTQ
+    input  logic            fetch_valid_i,
+    input  sq_fetch_block_t fetch_block_i,
+    output logic            fetch_ready_o,
+
+    // Redirect broadcast and FTQ order
+    input sq_redirect_t redirect_i,
+    input sq_ftq_idx_t  ftq_head_i,
+
+    // Packets to F2
+    output logic                            f2_valid_o,
+    output sq_fetch_block_t                 f2_block_o,
+    output logic            [FetchBits-1:0] f2_data_o,
+    output sq_exc_e                         f2_exc_o,
+    input  logic                            f2_ready_i,
+
+    // Fences and context
+    input logic fence_i_i,
+    input logic sfence_vma_i,
+    input sq_priv_e priv_i,
+    input sq_satp_mode_e satp_mode_i,
+    input sq_asid_t asid_i,
+
+    // Shared TLB
+    output logic     tlb_req_valid_o,
+    output tlb_req_t tlb_req_o,
+    input  logic     tlb_req_ready_i,
+    input  logic     tlb_rsp_valid_i,
+    input  tlb_rsp_t tlb_rsp_i,
+
+    // AXI4 read master
+    output logic    axi_ar_valid_o,
+    output axi_ar_t axi_ar_o,
+    input  logic    axi_ar_ready_i,
+    input  logic    axi_r_valid_i,
+    input  axi_r_t  axi_r_i,
+    output logic    axi_r_ready_o,
+
+    // Events
+    output logic icache_miss_o,
+    output logic itlb_miss_o
+);
+
+  localparam int unsigned MshrIdBits = $clog2(Cfg.MshrCount);
+
+  typedef enum logic [2:0] {
+    F1Lookup = 3'd0,
+    F1Reread = 3'd1,
+    F1Miss   = 3'd2,
+    F1Refill = 3'd3,
+    F1Tlb    = 3'd4,
+    F1Fault  = 3'd5
+  } f1_state_e;
+
+  // Redirect kill rule: override kills its own block too, the other sources only younger ones
+  function automatic logic killed(input sq_ftq_idx_t idx, input logic valid,
+                                  input sq_redir_src_e src, input sq_ftq_idx_t redirect_idx,
+                                  input sq_ftq_idx_t head);
+    sq_ftq_idx_t age;
+    sq_ftq_idx_t redirect_age;
+    age = sq_ftq_age(idx, head, Cfg.FtqEntries);
+    redirect_age = sq_ftq_age(redirect_idx, head, Cfg.FtqEntries);
+    if (!valid) return 1'b0;
+    if (src == SqSrcOverride) return age >= redirect_age;
+    return age > redirect_age;
+  endfunction
+
+  // F1 registers
+  logic run_q;
+  logic halt_q;
+  logic f1_valid_q;
+  f1_state_e f1_state_q;
+  sq_fetch_block_t f1_block_q;
+  sq_ppn_t f1_ppn_q;
+  sq_exc_e f1_exc_q;
+  logic [MshrIdBits-1:0] f1_mshr_q;
+  logic f1_new_q;
+  logic f1_counted_q;
+
+  // ITLB
+  logic f1_in_tlb;
+  sq_vaddr_t search_pc;
+  logic search_hit;
+  sq_ppn_t search_ppn;
+  sq_exc_e search_exc;
+  logic tlb_fault_valid;
+  sq_exc_e tlb_fault_exc;
+
+  assign f1_in_tlb = f1_valid_q && f1_state_q == F1Tlb;
+
+  // A block waiting in F1 for its translation owns the search port, because F0 cannot take a
+  // block behind it; the port is selected from registers to keep the search path short.
+  assign search_pc = f1_in_tlb ? f1_block_q.start_pc : fetch_block_i.start_pc;
+
+  sq_itlb #(
+      .Cfg      (Cfg),
+      .tlb_req_t(tlb_req_t),
+      .tlb_rsp_t(tlb_rsp_t)
+  ) u_itlb (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .sfence_vma_i   (sfence_vma_i),
+      .priv_i         (priv_i),
+      .satp_mode_i    (satp_mode_i),
+      .asid_i         (asid_i),
+      .search_pc_i    (search_pc),
+      .search_hit_o   (search_hit),
+      .search_ppn_o   (search_ppn),
+      .search_exc_o   (search_exc),
+      .miss_valid_i   (f1_in_tlb && !search_hit),
+      .miss_vpn_i     (f1_block_q.start_pc[VaddrBits-1:PageBits]),
+      .fault_valid_o  (tlb_fault_valid),
+      .fault_exc_o    (tlb_fault_exc),
+      .tlb_req_valid_o(tlb_req_valid_o),
+      .tlb_req_o      (tlb_req_o),
+      .tlb_req_ready_i(tlb_req_ready_i),
+      .tlb_rsp_valid_i(tlb_rsp_valid_i),
+      .tlb_rsp_i      (tlb_rsp_i)
+  );
+
+  // Instruction cache. While F1 holds a hit for a stalled F2, refill beats wait, so that the
+  // re-read cannot be blocked and the packet stays offered.
+  logic rd_req;
+  sq_vaddr_t rd_pc;
+  logic f1_lookup;
+  logic hit;
+  logic unknown;
+  logic miss_ack;
+  logic [MshrIdBits-1:0] miss_id;
+  logic done_valid;
+  logic [MshrIdBits-1:0] done_id;
+  logic done_error;
+  logic backend_redirect;
+
+  assign f1_lookup = f1_valid_q && f1_state_q == F1Lookup;
+  assign backend_redirect = redirect_i.valid && redirect_i.src == SqSrcBackend;
+
+  sq_icache #(
+      .Cfg     (Cfg),
+      .axi_ar_t(axi_ar_t),
+      .axi_r_t (axi_r_t)
+  ) u_icache (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .rd_req_i          (rd_req),
+      .rd_pc_i           (rd_pc),
+      .lookup_i          (f1_lookup),
+      .lookup_pc_i       (f1_block_q.start_pc),
+      .lookup_ppn_i      (f1_ppn_q),
+      .hit_o             (hit),
+      .unknown_o         (unknown),
+      .data_o            (f2_data_o),
+      .miss_i            (f1_valid_q && f1_state_q == F1Miss),
+      .miss_ack_o        (miss_ack),
+      .miss_id_o         (miss_id),
+      .done_valid_o      (done_valid),
+      .done_id_o         (done_id),
+      .done_error_o      (done_error),
+      .fence_i_i         (fence_i_i),
+      .backend_redirect_i(backend_redirect),
+      .refill_hold_i     (f1_lookup && !f2_ready_i),
+      .axi_ar_valid_o    (axi_ar_valid_o),
+      .axi_ar_o          (axi_ar_o),
+      .axi_ar_ready_i    (axi_ar_ready_i),
+      .axi_r_valid_i     (axi_r_valid_i),
+      .axi_r_i           (axi_r_i),
+      .axi_r_ready_o     (axi_r_ready_o)
+  );
+
+  // Handshakes
+  logic f1_offer;
+  logic f1_go;
+  logic f1_kill;
+  logic f0_accept;
+  logic f0_kill;
+  logic fault_leaves;
+
+  assign f1_offer = f1_valid_q && ((f1_state_q == F1Lookup && hit) || f1_state_q == F1Fault);
+  assign f1_kill = f1_valid_q && killed(
+      f1_block_q.ftq_idx, redirect_i.valid, redirect_i.src, redirect_i.ftq_idx, ftq_head_i
+  );
+
+  // Ready ignores the redirect; a block taken in a redirect cycle is dropped below
+  assign f1_go = f1_offer && f2_ready_i;
+  assign fetch_ready_o = run_q && !halt_q && (!f1_valid_q || (f1_go && f1_state_q != F1Fault));
+  assign f0_accept = fetch_valid_i && fetch_ready_o;
+  assign f0_kill = killed(
+      fetch_block_i.ftq_idx, redirect_i.valid, redirect_i.src, redirect_i.ftq_idx, ftq_head_i
+  );
+
+  assign f2_valid_o = f1_offer && !f1_kill;
+  assign f2_block_o = f1_block_q;
+  assign f2_exc_o = f1_state_q == F1Fault ? f1_exc_q : SqExcNone;
+  assign fault_leaves = f2_valid_o && f2_ready_i && f1_state_q == F1Fault;
+
+  // Only the kill fields of a redirect matter here
+  logic unused_redirect;
+  assign unused_redirect = ^{
+      redirect_i.kind, redirect_i.offset, redirect_i.taken, redirect_i.target
+  };
+
+  // Array read: the new block, or the block that stays in F1
+  logic f1_reads;
+
+  assign f1_reads = f1_valid_q && (f1_state_q == F1Reread ||
+      (f1_state_q == F1Lookup && !f1_go && (hit || unknown)));
+  assign rd_req = f0_accept || f1_reads;
+  assign rd_pc = f1_reads ? f1_block_q.start_pc : fetch_block_i.start_pc;
+
+  // F1 state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+      halt_q <= 1'b0;
+      f1_valid_q <= 1'b0;
+      f1_state_q <= F1Lookup;
+      f1_exc_q <= SqExcNone;
+      f1_mshr_q <= '0;
+      f1_new_q <= 1'b0;
+      f1_counted_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+
+      if (fault_leaves) halt_q <= 1'b1;
+      else if (redirect_i.valid) halt_q <= 1'b0;
+
+      f1_new_q <= 1'b0;
+
+      if (f0_accept) begin
+        f1_valid_q <= !f0_kill;
+        f1_new_q <= 1'b1;
+        f1_counted_q <= 1'b0;
+        f1_exc_q <= search_exc;
+        if (!search_hit) f1_state_q <= F1Tlb;
+        else if (search_exc != SqExcNone) f1_state_q <= F1Fault;
+        else f1_state_q <= F1Lookup;
+      end else if (f1_kill || f1_go) begin
+        f1_valid_q <= 1'b0;
+      end else if (f1_valid_q) begin
+        unique case (f1_state_q)
+          // A refill that ends in the lookup cycle sets its valid bit too late for this lookup,
+          // and its MSHR is gone by the next cycle, so we look again instead of missing.
+          F1Lookup: begin
+            if (!hit && !unknown) begin
+              if (done_valid) begin
+                f1_state_q <= F1Reread;
+              end else begin
+                f1_state_q   <= F1Miss;
+                f1_counted_q <= 1'b1;
+              end
+            end
+          end
+          F1Reread: f1_state_q <= F1Lookup;
+          F1Miss: begin
+            if (miss_ack) begin
+              f1_mshr_q <= miss_id;
+              if (done_valid && done_id == miss_id) begin
+                f1_state_q <= done_error ? F1Fault : F1Reread;
+                f1_exc_q   <= SqExcAccessFault;
+              end else begin
+                f1_state_q <= F1Refill;
+              end
+            end
+          end
+          F1Refill: begin
+            if (done_valid && done_id == f1_mshr_q) begin
+              f1_state_q <= done_error ? F1Fault : F1Reread;
+              f1_exc_q   <= SqExcAccessFault;
+            end
+          end
+          F1Tlb: begin
+            if (search_hit) begin
+              f1_exc_q   <= search_exc;
+              f1_state_q <= search_exc != SqExcNone ? F1Fault : F1Reread;
+            end else if (tlb_fault_valid) begin
+              f1_exc_q   <= tlb_fault_exc;
+              f1_state_q <= F1Fault;
+            end
+          end
+          default:  ;
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (f0_accept) begin
+      f1_block_q <= fetch_block_i;
+      f1_ppn_q   <= search_ppn;
+    end else if (f1_in_tlb && search_hit) begin
+      f1_ppn_q <= search_ppn;
+    end
+  end
+
+  // Events
+  assign icache_miss_o = f1_lookup && !hit && !unknown && !done_valid && !f1_counted_q;
+  assign itlb_miss_o   = f1_in_tlb && f1_new_q;
+
+  // Assertions
+  a_f2_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      f2_valid_o && !f2_ready_i && !fence_i_i |=> f2_valid_o || redirect_i.valid)
+  else $error("%m: F2 offer withdrawn without a redirect");
+
+  a_f2_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      f2_valid_o && !f2_ready_i |=> !f2_valid_o || $stable(
+      {f2_block_o, f2_exc_o}
+  ))
+  else $error("%m: F2 offer changed before it was taken");
+
+  a_no_fetch_when_halted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) halt_q |-> !fetch_ready_o)
+  else $error("%m: block taken after a fault");
+
+  a_fault_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      f1_valid_q && f1_state_q == F1Fault |-> !fetch_ready_o)
+  else $error("%m: block taken behind a faulting block");
+
+  a_fault_has_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      f2_valid_o && f1_state_q == F1Fault |-> f2_exc_o inside {SqExcPageFault, SqExcAccessFault})
+  else $error("%m: fault without a cause");
+
+  a_valid_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {fetch_ready_o, f2_valid_o, icache_miss_o, itlb_miss_o, f1_valid_q}
+  ))
+  else $error("%m: unknown valid");
+
+endmodule
