@@ -180,7 +180,7 @@ package sq_ref_pkg;
     endfunction
   endclass
 
-  // Main BTB: sets x ways of block entries, tagged by packet address
+  // Main BTB: sets x ways of block entries, tagged by packet address and start halfword
   class sq_ref_btb;
     local int unsigned sets;
     local int unsigned ways;
@@ -205,8 +205,12 @@ package sq_ref_pkg;
       return int'((pc >> packet_shift) % sq_ref_addr_t'(sets));
     endfunction
 
+    // The start halfword goes into the top tag bits, so each block start has its own entry.
     function logic [BtbTagBits-1:0] tag_of(sq_ref_addr_t pc);
-      return BtbTagBits'(pc >> (packet_shift + set_bits));
+      logic [BtbTagBits-1:0] tag;
+      tag = BtbTagBits'(pc >> (packet_shift + set_bits));
+      for (int unsigned b = 1; b < packet_shift; b++) tag[BtbTagBits-b] = tag[BtbTagBits-b] ^ pc[b];
+      return tag;
     endfunction
 
     // A swept entry has tag zero, so a hit also needs a valid slot.

@@ -206,9 +206,9 @@ module tb_ref;
       check("three entry second slot", entry.slots[1].offset, 1);
     end
 
-    // The block after the cut shares its packet's BTB entry, and each block's update rewrites
-    // that entry with its own branches. The third branch is therefore never predicted taken.
-    check("three reference mispredicts", reference.cond_mispredicts(), iterations - 1);
+    // The block after the cut has its own BTB entry, tagged by its start halfword. Its branch
+    // misses twice while the bimodal counter moves from strongly not-taken, then once at the exit.
+    check("three reference mispredicts", reference.cond_mispredicts(), 3);
   endtask
 
   // Deep call chain from distinct sites, deeper than the return stack
@@ -260,8 +260,8 @@ module tb_ref;
       commit(packet + 12, words[3], (i == iterations - 1) ? packet + 16 : packet);
     end
 
-    // Each branch: a miss or a lost slot, then the weak counter; the loop exit adds one.
-    check("mid-packet reference mispredicts", reference.cond_mispredicts(), 6);
+    // Each branch misses twice while its counter leaves strongly not-taken; the exit adds one.
+    check("mid-packet reference mispredicts", reference.cond_mispredicts(), 5);
   endtask
 
   // Return stack repair keeps only the top pointer and top entry
