@@ -1,0 +1,704 @@
+// Fetch target queue.
+// Every predicted block lives here from its allocation in S0 until its commit update has been read,
+// in a circular buffer walked by four pointers: update, commit (head), IFU and BPU. Start PCs,
+// predictions, pre-decode summaries and outcome flags are flop arrays because fetch, redirects, the
+// PC port and the update read them in the same cycle, and prediction metadata sits in two
+// single-port SRAM banks by entry parity. When fetch has taken every allocated block, the S0 block
+// bypasses the queue and goes to F0 in the cycle it is allocated.
+module sq_ftq
+  import sq_pkg::*;
+#(
+    parameter sq_cfg_t Cfg = SqLargeCfg
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Allocation from S0
+    input  logic        alloc_valid_i,
+    input  sq_vaddr_t   alloc_pc_i,
+    input  sq_vaddr_t   alloc_next_pc_i,
+    input  sq_pred_t    alloc_pred_i,
+    output logic        alloc_ready_o,
+    output sq_ftq_idx_t alloc_idx_o,
+
+    // Final prediction from S2
+    input logic          s2_valid_i,
+    input sq_ftq_idx_t   s2_idx_i,
+    input sq_pred_t      s2_pred_i,
+    input sq_pred_meta_t s2_meta_i,
+
+    // Redirect broadcast
+    input sq_redirect_t redirect_i,
+
+    // Pre-decode summary from F2
+    input logic           pd_summary_valid_i,
+    input sq_ftq_idx_t    pd_summary_idx_i,
+    input sq_pd_summary_t pd_summary_i,
+
+    // Blocks to F0
+    output logic            fetch_valid_o,
+    output sq_fetch_block_t fetch_block_o,
+    input  logic            fetch_ready_i,
+
+    // Commit and predictor update
+    input  logic            commit_valid_i,
+    input  sq_ftq_idx_t     commit_idx_i,
+    output sq_pred_update_t update_o,
+
+    // PC read port
+    input  sq_ftq_idx_t pc_rd_idx_i,
+    output sq_vaddr_t   pc_rd_start_o,
+    output sq_vaddr_t   pc_rd_next_o,
+
+    output sq_ftq_idx_t head_o
+);
+
+  localparam int unsigned Entries = Cfg.FtqEntries;
+  localparam int unsigned EntryBits = $clog2(Entries);
+  localparam int unsigned Halfwords = Cfg.FetchBytes / 2;
+  localparam int unsigned HwIdxBits = $clog2(Halfwords);
+  localparam int unsigned PcBits = VaddrBits - 1;
+  localparam int unsigned MetaBits = $bits(sq_pred_meta_t);
+  localparam int unsigned BankDepth = (Entries + 1) / 2;
+  localparam int unsigned BankAddrBits = (BankDepth > 1) ? $clog2(BankDepth) : 1;
+  localparam int unsigned DistBits = FtqIdxBits + 1;
+
+  // Stored forms with offsets cut to the packet size
+  typedef logic [HwIdxBits-1:0] hw_idx_t;
+  typedef logic [EntryBits-1:0] entry_t;
+
+  typedef struct packed {
+    logic    valid;
+    hw_idx_t offset;
+    sq_cfi_e kind;
+  } slot_t;
+
+  typedef struct packed {
+    logic taken;
+    hw_idx_t end_offset;
+    slot_t [1:0] slots;
+  } pred_t;
+
+  typedef struct packed {
+    logic valid;
+    hw_idx_t offset;
+    sq_cfi_e kind;
+    logic [TargetLoBits-1:0] target_lo;
+    sq_carry_e carry;
+  } cfi_t;
+
+  typedef struct packed {
+    cfi_t [1:0] cfi;
+    logic third;
+  } summary_t;
+
+  // Queue pointer with a lap bit
+  typedef struct packed {
+    logic phase;
+    sq_ftq_idx_t idx;
+  } ptr_t;
+
+  function automatic ptr_t ptr_next(input ptr_t ptr);
+    ptr_t result;
+    result.idx   = sq_ftq_next(ptr.idx, Entries);
+    result.phase = (ptr.idx == FtqIdxBits'(Entries - 1)) ? ~ptr.phase : ptr.phase;
+    return result;
+  endfunction
+
+  function automatic logic [DistBits-1:0] ptr_dist(input ptr_t ptr, input ptr_t base);
+    logic [DistBits-1:0] diff;
+    diff = {1'b0, ptr.idx} - {1'b0, base.idx};
+    if (ptr.phase != base.phase) diff = diff + DistBits'(Entries);
+    return diff;
+  endfunction
+
+  function automatic pred_t pred_store(input sq_pred_t pred);
+    pred_t stored;
+    stored.taken = pred.taken;
+    stored.end_offset = hw_idx_t'(pred.end_offset);
+    for (int i = 0; i < 2; i++) begin
+      stored.slots[i].valid  = pred.slots[i].valid;
+      stored.slots[i].offset = hw_idx_t'(pred.slots[i].offset);
+      stored.slots[i].kind   = pred.slots[i].kind;
+    end
+    return stored;
+  endfunction
+
+  function automatic sq_pred_t pred_load(input pred_t stored);
+    sq_pred_t pred;
+    pred.taken = stored.taken;
+    pred.end_offset = sq_hw_t'(stored.end_offset);
+    for (int i = 0; i < 2; i++) begin
+      pred.slots[i].valid  = stored.slots[i].valid;
+      pred.slots[i].offset = sq_hw_t'(stored.slots[i].offset);
+      pred.slots[i].kind   = stored.slots[i].kind;
+    end
+    return pred;
+  endfunction
+
+  function automatic summary_t summary_store(input sq_pd_summary_t summary);
+    summary_t stored;
+    stored.third = summary.third;
+    for (int i = 0; i < 2; i++) begin
+      stored.cfi[i].valid = summary.cfi[i].valid;
+      stored.cfi[i].offset = hw_idx_t'(summary.cfi[i].offset);
+      stored.cfi[i].kind = summary.cfi[i].kind;
+      stored.cfi[i].target_lo = summary.cfi[i].target_lo;
+      stored.cfi[i].carry = summary.cfi[i].carry;
+    end
+    return stored;
+  endfunction
+
+  function automatic sq_pd_summary_t summary_load(input summary_t stored);
+    sq_pd_summary_t summary;
+    summary.third = stored.third;
+    for (int i = 0; i < 2; i++) begin
+      summary.cfi[i].valid = stored.cfi[i].valid;
+      summary.cfi[i].offset = sq_hw_t'(stored.cfi[i].offset);
+      summary.cfi[i].kind = stored.cfi[i].kind;
+      summary.cfi[i].target_lo = stored.cfi[i].target_lo;
+      summary.cfi[i].carry = stored.cfi[i].carry;
+    end
+    return summary;
+  endfunction
+
+  // Entry arrays
+  logic [PcBits-1:0] start_pc_q[Entries];
+  pred_t pred_q[Entries];
+  summary_t summary_q[Entries];
+  logic [Entries-1:0] summary_valid_q;
+  logic [Entries-1:0] mispredict_q;
+
+  // Pointers
+  ptr_t update_ptr_q;
+  ptr_t head_q;
+  ptr_t ifu_q;
+  ptr_t bpu_q;
+  ptr_t ifu_d;
+  ptr_t bpu_d;
+  ptr_t head_d;
+  ptr_t update_ptr_d;
+
+  // Next PC of an entry: the following entry's start, or the S0 PC for the youngest
+  function automatic sq_vaddr_t next_pc_of(input sq_ftq_idx_t following, input sq_ftq_idx_t bpu_idx,
+                                           input sq_vaddr_t s0_pc,
+                                           input logic [PcBits-1:0] following_start);
+    if (following == bpu_idx) return s0_pc;
+    return {following_start, 1'b0};
+  endfunction
+
+  // Array rows of the pointers and ports
+  sq_ftq_idx_t ifu_following;
+  sq_ftq_idx_t update_following;
+  sq_ftq_idx_t pc_rd_following;
+  sq_ftq_idx_t update_out_idx_q;
+  sq_ftq_idx_t pc_rd_idx_q;
+  entry_t bpu_entry;
+  entry_t ifu_entry;
+  entry_t ifu_following_entry;
+  entry_t s2_entry;
+  entry_t redirect_entry;
+  entry_t summary_entry;
+  entry_t update_ptr_entry;
+  entry_t update_entry;
+  entry_t update_following_entry;
+  entry_t pc_rd_entry;
+  entry_t pc_rd_following_entry;
+
+  assign ifu_following = sq_ftq_next(ifu_q.idx, Entries);
+  assign update_following = sq_ftq_next(update_out_idx_q, Entries);
+  assign pc_rd_following = sq_ftq_next(pc_rd_idx_q, Entries);
+  assign bpu_entry = bpu_q.idx[EntryBits-1:0];
+  assign ifu_entry = ifu_q.idx[EntryBits-1:0];
+  assign ifu_following_entry = ifu_following[EntryBits-1:0];
+  assign s2_entry = s2_idx_i[EntryBits-1:0];
+  assign redirect_entry = redirect_i.ftq_idx[EntryBits-1:0];
+  assign summary_entry = pd_summary_idx_i[EntryBits-1:0];
+  assign update_ptr_entry = update_ptr_q.idx[EntryBits-1:0];
+  assign update_entry = update_out_idx_q[EntryBits-1:0];
+  assign update_following_entry = update_following[EntryBits-1:0];
+  assign pc_rd_entry = pc_rd_idx_q[EntryBits-1:0];
+  assign pc_rd_following_entry = pc_rd_following[EntryBits-1:0];
+
+  // Allocation and bypass. Ready and valid are forced low in reset at the ports only. The internal
+  // transfers need no gating, because every pointer is held in reset.
+  logic full;
+  logic bypass;
+  logic fetch_offer;
+  logic alloc_fire;
+  logic fetch_fire;
+
+  assign full = (update_ptr_q.idx == bpu_q.idx) && (update_ptr_q.phase != bpu_q.phase);
+  assign alloc_ready_o = rst_ni && !full;
+  assign alloc_idx_o = bpu_q.idx;
+  assign alloc_fire = alloc_valid_i && !full && !redirect_i.valid;
+
+  assign bypass = (ifu_q == bpu_q);
+  assign fetch_offer = bypass ? (alloc_valid_i && !full) : 1'b1;
+  assign fetch_valid_o = rst_ni && fetch_offer;
+  assign fetch_fire = fetch_offer && fetch_ready_i;
+
+  // Fetch block
+  always_comb begin
+    if (bypass) begin
+      fetch_block_o.ftq_idx = bpu_q.idx;
+      fetch_block_o.start_pc = alloc_pc_i;
+      fetch_block_o.next_pc = alloc_next_pc_i;
+      fetch_block_o.pred = alloc_pred_i;
+    end else begin
+      fetch_block_o.ftq_idx = ifu_q.idx;
+      fetch_block_o.start_pc = {start_pc_q[ifu_entry], 1'b0};
+      fetch_block_o.next_pc =
+          next_pc_of(ifu_following, bpu_q.idx, alloc_pc_i, start_pc_q[ifu_following_entry]);
+      fetch_block_o.pred = pred_load(pred_q[ifu_entry]);
+    end
+  end
+
+  // Redirect target entry
+  sq_ftq_idx_t redirect_idx;
+  ptr_t redirect_ptr;
+  ptr_t redirect_following;
+  logic redirect_s2_same;
+
+  assign redirect_idx = redirect_i.ftq_idx;
+  assign redirect_ptr.idx = redirect_idx;
+  assign redirect_ptr.phase = (redirect_idx >= head_q.idx) ? head_q.phase : ~head_q.phase;
+  assign redirect_following = ptr_next(redirect_ptr);
+  assign redirect_s2_same = s2_valid_i && (s2_idx_i == redirect_idx);
+
+  // Corrected end of the redirected block. Offsets are compared as offset + 1 so that the edge
+  // offset -1 becomes 0 and everything stays unsigned.
+  logic [PcBits-1:0] redirect_start;
+  logic [1:0] cfi_valid;
+  logic [1:0][OffsetBits-1:0] cfi_plus;
+  pred_t redirect_base;
+  pred_t redirect_pred;
+  logic [OffsetBits-1:0] offset_plus;
+  logic [OffsetBits-1:0] start_plus;
+  logic [OffsetBits-1:0] target_plus;
+  logic target_in_packet;
+  logic redirect_empty;
+  logic redirect_flag;
+
+  assign redirect_start = start_pc_q[redirect_entry];
+  for (genvar i = 0; i < 2; i++) begin : g_cfi
+    assign cfi_valid[i] = summary_q[redirect_entry].cfi[i].valid;
+    assign cfi_plus[i]  = OffsetBits'(summary_q[redirect_entry].cfi[i].offset) + 1'b1;
+  end
+  assign redirect_base = redirect_s2_same ? pred_store(s2_pred_i) : pred_q[redirect_entry];
+  assign offset_plus = OffsetBits'(redirect_i.offset) + 1'b1;
+  assign start_plus = OffsetBits'(redirect_start[HwIdxBits-1:0]) + 1'b1;
+  assign target_plus = OffsetBits'(redirect_i.target[HwIdxBits:1]) + 1'b1;
+  assign target_in_packet = redirect_i.target[VaddrBits-1:HwIdxBits+1] ==
+      redirect_start[PcBits-1:HwIdxBits];
+
+  always_comb begin
+    redirect_pred  = redirect_base;
+    redirect_empty = 1'b0;
+    redirect_flag  = 1'b0;
+    unique case (redirect_i.src)
+      SqSrcBackend: begin
+        unique case (redirect_i.kind)
+          SqRedirMispredict, SqRedirRestart: begin
+            redirect_flag = (redirect_i.kind == SqRedirMispredict);
+            if (redirect_i.kind == SqRedirMispredict && redirect_i.taken) begin
+              // First pre-decoded slot at or after the named micro-op
+              redirect_pred.taken = 1'b1;
+              if (cfi_valid[0] && cfi_plus[0] >= offset_plus) begin
+                redirect_pred.end_offset = hw_idx_t'(cfi_plus[0] - 1'b1);
+              end else if (cfi_valid[1] && cfi_plus[1] >= offset_plus) begin
+                redirect_pred.end_offset = hw_idx_t'(cfi_plus[1] - 1'b1);
+              end else if (offset_plus == '0) begin
+                redirect_pred.end_offset = '0;
+              end else begin
+                redirect_pred.end_offset = hw_idx_t'(redirect_i.offset);
+              end
+            end else begin
+              // Not taken, or restart: end just before a target inside the packet
+              redirect_pred.taken = 1'b0;
+              if (target_in_packet && target_plus > offset_plus && target_plus > 1) begin
+                redirect_pred.end_offset = hw_idx_t'(target_plus - OffsetBits'(2));
+              end else begin
+                redirect_pred.end_offset = hw_idx_t'(Halfwords - 1);
+              end
+            end
+          end
+          default: begin
+            // Replay and trap truncate before the named micro-op
+            redirect_pred.taken = 1'b0;
+            redirect_empty = offset_plus <= start_plus;
+            redirect_pred.end_offset = hw_idx_t'(redirect_i.offset - 1'b1);
+          end
+        endcase
+      end
+      SqSrcPredecode, SqSrcOverride: begin
+        redirect_flag = (redirect_i.src == SqSrcPredecode);
+        redirect_pred.taken = redirect_i.taken;
+        redirect_pred.end_offset = hw_idx_t'(redirect_i.offset);
+      end
+      default: ;
+    endcase
+  end
+
+  // Entry arrays, datapath only
+  always_ff @(posedge clk_i) begin
+    if (alloc_fire) start_pc_q[bpu_entry] <= alloc_pc_i[VaddrBits-1:1];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_valid_i) pred_q[s2_entry] <= pred_store(s2_pred_i);
+    if (alloc_fire) pred_q[bpu_entry] <= pred_store(alloc_pred_i);
+    if (redirect_i.valid) pred_q[redirect_entry] <= redirect_pred;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pd_summary_valid_i) summary_q[summary_entry] <= summary_store(pd_summary_i);
+  end
+
+  // Entry flags
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      summary_valid_q <= '0;
+      mispredict_q <= '0;
+    end else begin
+      if (pd_summary_valid_i) summary_valid_q[summary_entry] <= 1'b1;
+      if (redirect_i.valid && redirect_empty) summary_valid_q[redirect_entry] <= 1'b0;
+      if (redirect_i.valid && redirect_flag) mispredict_q[redirect_entry] <= 1'b1;
+      if (alloc_fire) begin
+        summary_valid_q[bpu_entry] <= 1'b0;
+        mispredict_q[bpu_entry] <= 1'b0;
+      end
+    end
+  end
+
+  // Metadata banks. A redirect read wins, then the S2 write, then the update read. The S2 write
+  // that loses its bank always belongs to a block the redirect squashes. A redirect naming the
+  // block in S2 takes its checkpoint from S2, so it leaves the bank to the S2 write.
+  logic update_pending;
+  logic update_wanted;
+  logic update_skip;
+  logic update_read;
+  logic [1:0] bank_redirect;
+  logic [1:0] bank_s2;
+  logic [1:0] bank_update;
+  logic [1:0][MetaBits-1:0] bank_rdata;
+  logic update_out_valid_q;
+
+  assign update_pending = (update_ptr_q != head_q);
+  assign update_wanted = update_pending && summary_valid_q[update_ptr_entry];
+  assign update_skip = update_pending && !summary_valid_q[update_ptr_entry];
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    logic req;
+    logic [BankAddrBits-1:0] addr;
+
+    assign bank_redirect[bank] = redirect_i.valid && (redirect_idx[0] == 1'(bank)) &&
+        !redirect_s2_same;
+    assign bank_s2[bank] = s2_valid_i && (s2_idx_i[0] == 1'(bank)) && !bank_redirect[bank];
+    assign bank_update[bank] = update_wanted && (update_ptr_q.idx[0] == 1'(bank)) &&
+        !bank_redirect[bank] && !bank_s2[bank];
+    assign req = bank_redirect[bank] || bank_s2[bank] || bank_update[bank];
+
+    always_comb begin
+      if (bank_redirect[bank]) addr = BankAddrBits'(redirect_idx >> 1);
+      else if (bank_s2[bank]) addr = BankAddrBits'(s2_idx_i >> 1);
+      else addr = BankAddrBits'(update_ptr_q.idx >> 1);
+    end
+
+    sq_sram_sp #(
+        .Depth(BankDepth),
+        .Width(MetaBits)
+    ) u_meta (
+        .clk_i  (clk_i),
+        .req_i  (req),
+        .we_i   (bank_s2[bank]),
+        .addr_i (addr),
+        .wdata_i(s2_meta_i),
+        .rdata_o(bank_rdata[bank])
+    );
+  end
+
+  assign update_read = |bank_update;
+
+  // Pointer updates
+  ptr_t ifu_after;
+  ptr_t bpu_after;
+
+  assign ifu_after = fetch_fire ? ptr_next(ifu_q) : ifu_q;
+  assign bpu_after = alloc_fire ? ptr_next(bpu_q) : bpu_q;
+
+  always_comb begin
+    ifu_d = ifu_after;
+    bpu_d = bpu_after;
+    if (redirect_i.valid) begin
+      bpu_d = redirect_following;
+      if (redirect_i.src == SqSrcOverride) begin
+        // Refetch the overridden block if fetch has taken it, this cycle included
+        if (ptr_dist(ifu_after, head_q) > ptr_dist(redirect_ptr, head_q)) ifu_d = redirect_ptr;
+      end else begin
+        ifu_d = redirect_following;
+      end
+    end
+  end
+
+  assign head_d = commit_valid_i ? ptr_next(head_q) : head_q;
+  assign update_ptr_d = (update_read || update_skip) ? ptr_next(update_ptr_q) : update_ptr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_ptr_q <= '0;
+      head_q <= '0;
+      ifu_q <= '0;
+      bpu_q <= '0;
+      update_out_valid_q <= 1'b0;
+      update_out_idx_q <= '0;
+    end else begin
+      update_ptr_q <= update_ptr_d;
+      head_q <= head_d;
+      ifu_q <= ifu_d;
+      bpu_q <= bpu_d;
+      update_out_valid_q <= update_read;
+      if (update_read) update_out_idx_q <= update_ptr_q.idx;
+    end
+  end
+
+  assign head_o = head_q.idx;
+
+  // Commit update, one cycle after the metadata read
+  pred_t update_pred;
+  summary_t update_summary;
+
+  assign update_pred = pred_q[update_entry];
+  assign update_summary = summary_q[update_entry];
+
+  always_comb begin
+    update_o.valid = update_out_valid_q;
+    update_o.pc = {start_pc_q[update_entry], 1'b0};
+    update_o.pd = summary_load(update_summary);
+    update_o.taken = update_pred.taken;
+    update_o.end_offset = sq_hw_t'(update_pred.end_offset);
+    update_o.target =
+        next_pc_of(update_following, bpu_q.idx, alloc_pc_i, start_pc_q[update_following_entry]);
+    for (int i = 0; i < 2; i++) begin
+      update_o.br_taken[i] = update_pred.taken && update_summary.cfi[i].valid &&
+          (update_pred.end_offset == update_summary.cfi[i].offset);
+    end
+    update_o.mispredict = mispredict_q[update_entry];
+    update_o.pred_slots = pred_load(update_pred).slots;
+    update_o.meta = bank_rdata[update_out_idx_q[0]];
+  end
+
+  // PC read port. Only the index is registered: the arrays and the S0 PC are flops, and both
+  // outputs then show the entry as it stands after the sampling edge.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) pc_rd_idx_q <= '0;
+    else pc_rd_idx_q <= pc_rd_idx_i;
+  end
+
+  assign pc_rd_start_o = {start_pc_q[pc_rd_entry], 1'b0};
+  assign pc_rd_next_o = next_pc_of(
+      pc_rd_following, bpu_q.idx, alloc_pc_i, start_pc_q[pc_rd_following_entry]
+  );
+
+  // Assertions
+  logic [  DistBits-1:0] head_dist_update;
+  logic [  DistBits-1:0] ifu_dist_head;
+  logic [  DistBits-1:0] bpu_dist_head;
+  logic [  DistBits-1:0] bpu_dist_update;
+  logic [FtqIdxBits-1:0] redirect_age;
+  logic [FtqIdxBits-1:0] s2_age;
+  logic [FtqIdxBits-1:0] pd_age;
+
+  assign head_dist_update = ptr_dist(head_q, update_ptr_q);
+  assign ifu_dist_head = ptr_dist(ifu_q, head_q);
+  assign bpu_dist_head = ptr_dist(bpu_q, head_q);
+  assign bpu_dist_update = ptr_dist(bpu_q, update_ptr_q);
+  assign redirect_age = sq_ftq_age(redirect_idx, head_q.idx, Entries);
+  assign s2_age = sq_ftq_age(s2_idx_i, head_q.idx, Entries);
+  assign pd_age = sq_ftq_age(pd_summary_idx_i, head_q.idx, Entries);
+
+  a_reset_quiet :
+  assert property (@(posedge clk_i) !rst_ni |-> !alloc_ready_o && !fetch_valid_o && !update_o.valid)
+  else $error("FTQ offers a transfer in reset");
+
+  a_valid_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {alloc_ready_o, fetch_valid_o, update_o.valid, head_o}
+  ))
+  else $error("FTQ valid or ready unknown");
+
+  a_inputs_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {
+        alloc_valid_i,
+        s2_valid_i,
+        redirect_i.valid,
+        pd_summary_valid_i,
+        fetch_ready_i,
+        commit_valid_i
+      }
+  ))
+  else $error("FTQ input valid unknown");
+
+  a_pointer_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      update_ptr_q.idx < FtqIdxBits'(Entries) && head_q.idx < FtqIdxBits'(Entries) &&
+      ifu_q.idx < FtqIdxBits'(Entries) && bpu_q.idx < FtqIdxBits'(Entries))
+  else $error("FTQ pointer out of range");
+
+  a_pointer_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_dist_update + ifu_dist_head <= bpu_dist_update && ifu_dist_head <= bpu_dist_head &&
+      bpu_dist_update <= DistBits'(Entries))
+  else $error("FTQ pointers out of order");
+
+  a_commit_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit_valid_i |-> commit_idx_i == head_q.idx && ifu_dist_head != '0)
+  else $error("FTQ commit of %0d is not the fetched head %0d", commit_idx_i, head_q.idx);
+
+  a_redirect_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      redirect_i.valid |-> DistBits'(redirect_age) < bpu_dist_head && redirect_i.src != SqSrcNone)
+  else $error("FTQ redirect names entry %0d outside the queue", redirect_idx);
+
+  a_redirect_fetched :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      redirect_i.valid && redirect_i.src != SqSrcOverride |->
+      DistBits'(redirect_age) < ifu_dist_head)
+  else $error("FTQ back-end or pre-decode redirect names unfetched entry %0d", redirect_idx);
+
+  a_s2_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_valid_i && !redirect_i.valid |-> DistBits'(s2_age) < bpu_dist_head)
+  else $error("FTQ S2 write to entry %0d outside the queue", s2_idx_i);
+
+  a_s2_drop_squashed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_valid_i && !(|bank_s2) |-> redirect_i.valid && s2_age > redirect_age)
+  else $error("FTQ dropped the S2 metadata of a live entry");
+
+  a_summary_fetched :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pd_summary_valid_i && !redirect_i.valid |-> DistBits'(pd_age) < ifu_dist_head)
+  else $error("FTQ summary for unfetched entry %0d", pd_summary_idx_i);
+
+  a_alloc_offset_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_valid_i |-> {1'b0, alloc_pred_i.end_offset} < (HwBits + 1)'(Halfwords))
+  else $error("FTQ allocation end beyond the fetch packet");
+
+  a_s2_offset_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_valid_i |-> {1'b0, s2_pred_i.end_offset} < (HwBits + 1)'(Halfwords))
+  else $error("FTQ S2 end beyond the fetch packet");
+
+  a_redirect_offset_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      redirect_i.valid && redirect_i.src != SqSrcBackend |->
+      {1'b0, redirect_i.offset} < (OffsetBits + 1)'(Halfwords))
+  else $error("FTQ redirect end beyond the fetch packet");
+
+  a_summary_offsets_fit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pd_summary_valid_i |-> {1'b0, pd_summary_i.cfi[0].offset} < (HwBits + 1)'(Halfwords) &&
+      {1'b0, pd_summary_i.cfi[1].offset} < (HwBits + 1)'(Halfwords))
+  else $error("FTQ summary offset beyond the fetch packet");
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank_check
+    a_bank_one_user :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+        {bank_redirect[bank], bank_s2[bank], bank_update[bank]}
+    ))
+    else $error("FTQ metadata bank %0d has two users", bank);
+  end
+
+  a_update_meta_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) update_o.valid |-> !$isunknown(
+      {update_o.meta, update_o.pc, update_o.target}
+  ))
+  else $error("FTQ update carries unknown data");
+
+  a_bypass_content :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_valid_o && bypass |-> fetch_block_o.ftq_idx == alloc_idx_o)
+  else $error("FTQ bypass index mismatch");
+
+`ifndef SYNTHESIS
+  // Shadow scoreboard: every allocation ends in exactly one commit or one squash
+  typedef enum logic [1:0] {
+    ShadowFree,
+    ShadowLive,
+    ShadowCommitted
+  } shadow_e;
+
+  shadow_e shadow_q[Entries];
+  logic [Entries-1:0] shadow_live;
+  logic [Entries-1:0] window_live;
+  logic [Entries-1:0] squash_mask;
+  int unsigned allocated_count_q;
+  int unsigned committed_count_q;
+  int unsigned squashed_count_q;
+  int unsigned live_count;
+
+  always_comb begin
+    live_count = 0;
+    for (int e = 0; e < Entries; e++) begin
+      logic [FtqIdxBits-1:0] age;
+      age = sq_ftq_age(FtqIdxBits'(e), head_q.idx, Entries);
+      shadow_live[e] = (shadow_q[e] == ShadowLive);
+      window_live[e] = DistBits'(age) < bpu_dist_head;
+      squash_mask[e] = redirect_i.valid && window_live[e] && age > redirect_age;
+      if (shadow_live[e]) live_count++;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int e = 0; e < Entries; e++) shadow_q[e] <= ShadowFree;
+      allocated_count_q <= 0;
+      committed_count_q <= 0;
+      squashed_count_q  <= 0;
+    end else begin
+      for (int e = 0; e < Entries; e++) begin
+        if (squash_mask[e]) shadow_q[e] <= ShadowFree;
+      end
+      if (update_read || update_skip) shadow_q[update_ptr_entry] <= ShadowFree;
+      if (commit_valid_i) shadow_q[head_q.idx[EntryBits-1:0]] <= ShadowCommitted;
+      if (alloc_fire) shadow_q[bpu_entry] <= ShadowLive;
+      allocated_count_q <= allocated_count_q + (alloc_fire ? 1 : 0);
+      committed_count_q <= committed_count_q + (commit_valid_i ? 1 : 0);
+      squashed_count_q  <= squashed_count_q + $countones(squash_mask);
+    end
+  end
+
+  a_shadow_alloc_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_fire |-> shadow_q[bpu_entry] == ShadowFree)
+  else $error("FTQ allocates entry %0d that is still in use", bpu_q.idx);
+
+  a_shadow_commit_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit_valid_i |-> shadow_q[head_q.idx[EntryBits-1:0]] == ShadowLive)
+  else $error("FTQ commits entry %0d that is not live", head_q.idx);
+
+  a_shadow_squash_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (squash_mask & ~shadow_live) == '0)
+  else $error("FTQ squashes an entry that is not live");
+
+  a_shadow_retire_committed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      update_read || update_skip |-> shadow_q[update_ptr_entry] == ShadowCommitted)
+  else $error("FTQ retires entry %0d before its commit", update_ptr_q.idx);
+
+  a_shadow_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) shadow_live == window_live)
+  else $error("FTQ live entries differ from the commit to BPU window");
+
+  a_shadow_counts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      allocated_count_q == committed_count_q + squashed_count_q + live_count)
+  else $error("FTQ allocations are not all committed, squashed or live");
+`endif
+
+endmodule
