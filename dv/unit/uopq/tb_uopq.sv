@@ -1,0 +1,372 @@
+// Micro-op queue testbench against a list model of the head row and the body
+module tb;
+  import sq_pkg::*;
+
+  parameter bit Small = 1'b0;
+  parameter int unsigned InScale = 1;
+  parameter int unsigned Cycles = 40000;
+
+  localparam sq_cfg_t Cfg = Small ? SqSmallCfg : SqLargeCfg;
+  localparam int unsigned Width = Cfg.DecodeWidth;
+  localparam int unsigned InWidth = Width * InScale;
+  localparam int unsigned Entries = Cfg.FtqEntries;
+  localparam int unsigned BodyDepth = Cfg.UopqEntries - Width;
+  localparam int Halfwords = Cfg.FetchBytes / 2;
+
+  // DUT
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b1;
+  logic [InWidth-1:0] in_valid_i;
+  sq_uop_t [InWidth-1:0] in_uop_i;
+  logic in_ready_o;
+  sq_redirect_t redirect_i;
+  sq_ftq_idx_t ftq_head_i;
+  logic [Width-1:0] out_valid_o;
+  sq_uop_t [Width-1:0] out_uop_o;
+  logic out_ready_i;
+  logic [4:0] delivered_o;
+
+  sq_uopq #(
+      .Cfg    (Cfg),
+      .InWidth(InWidth)
+  ) dut (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (in_valid_i),
+      .in_uop_i   (in_uop_i),
+      .in_ready_o (in_ready_o),
+      .redirect_i (redirect_i),
+      .ftq_head_i (ftq_head_i),
+      .out_valid_o(out_valid_o),
+      .out_uop_o  (out_uop_o),
+      .out_ready_i(out_ready_i),
+      .delivered_o(delivered_o)
+  );
+
+  always #5 clk_i = ~clk_i;
+
+  // Redirect kill rule
+  function automatic bit ref_kill(input sq_redirect_t redirect, input int head, input sq_uop_t uop);
+    int entry_age;
+    int redirect_age;
+    if (!redirect.valid) return 0;
+    entry_age = (int'(uop.ftq_idx) - head + Entries) % Entries;
+    redirect_age = (int'(redirect.ftq_idx) - head + Entries) % Entries;
+    if (redirect.src == SqSrcOverride) return entry_age >= redirect_age;
+    if (redirect.src != SqSrcBackend) return 0;
+    if (entry_age != redirect_age) return entry_age > redirect_age;
+    if (redirect.kind == SqRedirReplay || redirect.kind == SqRedirTrap)
+      return int'(uop.offset) >= int'(redirect.offset);
+    return int'(uop.offset) > int'(redirect.offset);
+  endfunction
+
+  // Model
+  sq_uop_t head_row[$];
+  sq_uop_t body[$];
+  bit live;
+
+  // Micro-op stream in program order
+  int block;
+  int next_offset;
+  int head;
+  sq_uop_t last_delivered;
+  bit delivered_any;
+  sq_uop_t pending[$];
+
+  function automatic int age(input int idx);
+    return (idx - head + Entries) % Entries;
+  endfunction
+
+  function automatic bit next_uop(output sq_uop_t uop);
+    int length;
+    length = $urandom_range(1, 4);
+    if (next_offset + length - 1 > Halfwords - 1 || $urandom_range(0, 5) == 0) begin
+      // Stall rather than run past the FTQ's span
+      if (age((block + 1) % Entries) >= Entries - 2) return 0;
+      block = (block + 1) % Entries;
+      next_offset = $urandom_range(0, 3) - 1;
+    end
+    uop = $bits(sq_uop_t)'({$urandom(), $urandom(), $urandom()});
+    uop.ftq_idx = sq_ftq_idx_t'(block);
+    uop.offset = sq_offset_t'(next_offset);
+    uop.len_hw = 3'(length);
+    uop.cls = sq_uop_class_e'($urandom_range(0, SqUopException));
+    uop.exc = sq_exc_e'($urandom_range(0, 3));
+    next_offset += length;
+    return 1;
+  endfunction
+
+  function automatic void new_pending();
+    int count;
+    sq_uop_t uop;
+    count = $urandom_range(0, 4) == 0 ? InWidth : $urandom_range(1, InWidth);
+    pending.delete();
+    for (int i = 0; i < count; i++) begin
+      if (!next_uop(uop)) break;
+      pending.push_back(uop);
+    end
+  endfunction
+
+  // Pick a redirect point inside the queue, the pending row, or at the last delivered micro-op
+  int redirects;
+  int partial_kills;
+  int full_flushes;
+  int head_row_cuts;
+  int resets;
+
+  function automatic sq_redirect_t rand_redirect();
+    sq_redirect_t redirect;
+    sq_uop_t pool[$];
+    sq_uop_t named;
+    int pick;
+    redirect = '0;
+    pick = $urandom_range(0, 99);
+    if (pick >= 5) return redirect;
+    redirect.valid = 1'b1;
+    redirect.taken = $urandom_range(0, 1);
+    redirect.target = sq_vaddr_t'({$urandom(), $urandom()});
+    redirect.kind = sq_redir_kind_e'($urandom_range(0, 3));
+    redirect.src = (pick < 3) ? SqSrcBackend : (pick < 4) ? SqSrcOverride : SqSrcPredecode;
+    pool = {head_row, body, pending};
+    if (redirect.src == SqSrcPredecode) begin
+      redirect.ftq_idx = sq_ftq_idx_t'(block);
+      redirect.offset  = sq_offset_t'($urandom_range(0, Halfwords) - 1);
+    end else if (delivered_any && (pool.size() == 0 || $urandom_range(0, 2) == 0)) begin
+      redirect.ftq_idx = last_delivered.ftq_idx;
+      redirect.offset  = last_delivered.offset;
+    end else if (pool.size() != 0) begin
+      named = pool[$urandom_range(0, pool.size()-1)];
+      redirect.ftq_idx = named.ftq_idx;
+      redirect.offset = ($urandom_range(0, 3) == 0) ?
+          sq_offset_t'($urandom_range(0, Halfwords) - 1) : named.offset;
+    end else begin
+      redirect.valid = 1'b0;
+    end
+    return redirect;
+  endfunction
+
+  // Commit point: never past the last delivered micro-op or the oldest one still queued
+  function automatic void advance_head();
+    int limit;
+    if (delivered_any) limit = last_delivered.ftq_idx;
+    else if (head_row.size() != 0) limit = head_row[0].ftq_idx;
+    else if (pending.size() != 0) limit = pending[0].ftq_idx;
+    else limit = block;
+    if ($urandom_range(0, 3) == 0) head = limit;
+  endfunction
+
+  int errors;
+  int delivered_total;
+  int written_total;
+  int held_full;
+  int stalls;
+  int max_occupancy;
+
+  task automatic check_outputs();
+    logic [Width-1:0] exp_valid;
+    int exp_delivered;
+    bit exp_ready;
+    exp_valid = '0;
+    foreach (head_row[i]) exp_valid[i] = 1'b1;
+    exp_ready = live && (body.size() <= BodyDepth - InWidth);
+    exp_delivered = (out_ready_i && head_row.size() != 0) ? head_row.size() : 0;
+    if (in_ready_o !== exp_ready) begin
+      $error("in_ready_o %b, expected %b (body %0d)", in_ready_o, exp_ready, body.size());
+      errors++;
+    end
+    if (out_valid_o !== exp_valid) begin
+      $error("out_valid_o %b, expected %b", out_valid_o, exp_valid);
+      errors++;
+    end
+    if (delivered_o !== 5'(exp_delivered)) begin
+      $error("delivered_o %0d, expected %0d", delivered_o, exp_delivered);
+      errors++;
+    end
+    foreach (head_row[i]) begin
+      if (out_uop_o[i] !== head_row[i]) begin
+        $error("lane %0d: block %0d offset %0d insn %08h, expected block %0d offset %0d insn %08h",
+               i, out_uop_o[i].ftq_idx, int'($signed(out_uop_o[i].offset)), out_uop_o[i].insn,
+               head_row[i].ftq_idx, int'($signed(head_row[i].offset)), head_row[i].insn);
+        errors++;
+      end
+    end
+  endtask
+
+  // One cycle of the model, in the order the queue applies it
+  function automatic void model_step(input sq_redirect_t redirect, input int commit_head);
+    sq_uop_t rest[$];
+    sq_uop_t incoming[$];
+    bit hold;
+    bit cut;
+    int kept;
+    hold = head_row.size() != 0 && !out_ready_i;
+
+    // Micro-ops that leave in the cycle of a redirect that squashes them never commit
+    if (out_ready_i && head_row.size() != 0) begin
+      delivered_total += head_row.size();
+      foreach (head_row[i]) begin
+        if (!ref_kill(redirect, commit_head, head_row[i])) begin
+          last_delivered = head_row[i];
+          delivered_any  = 1'b1;
+        end
+      end
+      head_row.delete();
+    end
+
+    if (in_ready_o && in_valid_i[0]) begin
+      for (int i = 0; i < InWidth; i++) if (in_valid_i[i]) incoming.push_back(in_uop_i[i]);
+      written_total += incoming.size();
+    end
+    rest = {body, incoming};
+
+    // Truncate at the first killed micro-op
+    cut  = 1'b0;
+    kept = head_row.size();
+    foreach (head_row[i]) begin
+      if (ref_kill(redirect, commit_head, head_row[i])) begin
+        kept = i;
+        cut  = 1'b1;
+        break;
+      end
+    end
+    if (cut) begin
+      head_row_cuts++;
+      while (head_row.size() > kept) void'(head_row.pop_back());
+      rest.delete();
+    end
+    kept = rest.size();
+    foreach (rest[i]) begin
+      if (ref_kill(redirect, commit_head, rest[i])) begin
+        kept = i;
+        cut  = 1'b1;
+        break;
+      end
+    end
+    while (rest.size() > kept) void'(rest.pop_back());
+    if (cut) begin
+      if (head_row.size() + rest.size() == 0) full_flushes++;
+      else partial_kills++;
+    end
+
+    if (hold) begin
+      body = rest;
+    end else begin
+      while (head_row.size() < Width && rest.size() != 0) head_row.push_back(rest.pop_front());
+      body = rest;
+    end
+  endfunction
+
+  initial begin
+    sq_redirect_t redirect;
+    int reset_left;
+    int out_mode;
+
+    block = 0;
+    next_offset = 0;
+    head = 0;
+    live = 1'b0;
+    delivered_any = 1'b0;
+    in_valid_i = '0;
+    in_uop_i = '0;
+    redirect_i = '0;
+    ftq_head_i = '0;
+    out_ready_i = 1'b0;
+    reset_left = 0;
+    out_mode = 0;
+
+    #1 rst_ni = 1'b0;
+    repeat (3) @(posedge clk_i);
+    #1 rst_ni = 1'b1;
+
+    for (int cycle = 0; cycle < Cycles; cycle++) begin
+      // Stimulus, just after the edge
+      if (reset_left == 0 && cycle > 100 && $urandom_range(0, 3999) == 0) begin
+        rst_ni = 1'b0;
+        head_row.delete();
+        body.delete();
+        live = 1'b0;
+        resets++;
+        reset_left = $urandom_range(1, 4);
+      end
+      if (cycle % 500 == 0) out_mode = $urandom_range(0, 3);
+      if (pending.size() == 0) new_pending();
+      advance_head();
+      redirect   = rand_redirect();
+      in_valid_i = '0;
+      in_uop_i   = '0;
+      if ($urandom_range(0, 5) != 0) begin
+        foreach (pending[i]) begin
+          in_valid_i[i] = 1'b1;
+          in_uop_i[i]   = pending[i];
+        end
+      end
+      // Back-end modes: always ready, mostly ready, mostly stalled, bursts
+      case (out_mode)
+        0: out_ready_i = 1'b1;
+        1: out_ready_i = $urandom_range(0, 3) != 0;
+        2: out_ready_i = $urandom_range(0, 3) == 0;
+        default: out_ready_i = (cycle / 16) % 2 == 0;
+      endcase
+      redirect_i = redirect;
+      ftq_head_i = sq_ftq_idx_t'(head);
+
+      // Checks, mid-cycle
+      @(negedge clk_i);
+      if (!rst_ni) begin
+        if (in_ready_o !== 1'b0 || out_valid_o !== '0 || delivered_o !== '0) begin
+          $error("handshake active during reset");
+          errors++;
+        end
+        @(posedge clk_i);
+        reset_left--;
+        if (reset_left == 0) begin
+          #1 rst_ni = 1'b1;
+          block = 0;
+          head = 0;
+          next_offset = 0;
+          delivered_any = 1'b0;
+          pending.delete();
+        end else begin
+          #1;
+        end
+        continue;
+      end
+      check_outputs();
+      if (!in_ready_o && in_valid_i[0]) stalls++;
+      if (head_row.size() == Width && !out_ready_i) held_full++;
+      if (head_row.size() + body.size() > max_occupancy)
+        max_occupancy = head_row.size() + body.size();
+
+      // Model update at the edge
+      @(posedge clk_i);
+      if (in_ready_o && in_valid_i[0]) pending.delete();
+      model_step(redirect, int'(ftq_head_i));
+      live = 1'b1;
+      if (redirect.valid) begin
+        redirects++;
+        if (redirect.src != SqSrcPredecode) begin
+          block = (redirect.src == SqSrcOverride) ? redirect.ftq_idx :
+              (int'(redirect.ftq_idx) + 1) % Entries;
+          next_offset = $urandom_range(0, Halfwords / 2);
+          pending.delete();
+        end
+      end
+      #1;
+    end
+
+    if (partial_kills < 20 || full_flushes < 20 || head_row_cuts < 5 || resets < 3 ||
+        stalls < 100 || max_occupancy < BodyDepth) begin
+      $error("thin stimulus: partial %0d flush %0d head cuts %0d resets %0d stalls %0d max %0d",
+             partial_kills, full_flushes, head_row_cuts, resets, stalls, max_occupancy);
+      errors++;
+    end
+    $display(
+        "uopq %s in %0d: written %0d delivered %0d, redirects %0d (partial %0d, flush %0d, head cut %0d), max %0d, resets %0d, errors %0d",
+        Small ? "small" : "large", InWidth, written_total, delivered_total, redirects,
+        partial_kills, full_flushes, head_row_cuts, max_occupancy, resets, errors);
+    if (errors != 0) $fatal(1, "micro-op queue test failed");
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,347 @@
+// Micro-op queue between F4 and the back end. The oldest micro-ops sit in a head row that drives
+// the port from flops, and the rest wait in a circular body. A head row that leaves or is empty
+// refills in the same cycle from the body and then from the input row, so a write into an empty
+// queue lands in the head row at once. A redirect truncates the tail, which is counted, not searched.
+module sq_uopq
+  import sq_pkg::*;
+#(
+    parameter sq_cfg_t Cfg = SqLargeCfg,
+    parameter int unsigned InWidth = Cfg.DecodeWidth,
+    localparam int unsigned DecodeWidth = Cfg.DecodeWidth
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // From F4
+    input logic [InWidth-1:0] in_valid_i,
+    input sq_uop_t [InWidth-1:0] in_uop_i,
+    output logic in_ready_o,
+
+    // Redirect and FTQ order
+    input sq_redirect_t redirect_i,
+    input sq_ftq_idx_t  ftq_head_i,
+
+    // To the back end
+    output logic [DecodeWidth-1:0] out_valid_o,
+    output sq_uop_t [DecodeWidth-1:0] out_uop_o,
+    input logic out_ready_i,
+    output logic [4:0] delivered_o
+);
+
+  localparam int unsigned BodyDepth = Cfg.UopqEntries - DecodeWidth;
+  localparam int unsigned PtrBits = $clog2(BodyDepth);
+  localparam int unsigned CountBits = $clog2(BodyDepth + 1);
+  localparam int unsigned SumBits = $clog2(BodyDepth + InWidth + 1);
+  localparam int unsigned WideBits = $clog2(2 * BodyDepth);
+  localparam int unsigned DeliveredBits = 5;
+
+  typedef logic [SumBits-1:0] sum_t;
+
+  function automatic logic [PtrBits-1:0] wrap(input logic [WideBits-1:0] position);
+    return (position >= WideBits'(BodyDepth)) ? PtrBits'(position - WideBits'(BodyDepth)) :
+        PtrBits'(position);
+  endfunction
+
+  // State
+  logic [DecodeWidth-1:0] head_valid_q;
+  sq_uop_t [DecodeWidth-1:0] head_uop_q;
+  sq_uop_t [BodyDepth-1:0] body_q;
+  logic [PtrBits-1:0] body_read_q;
+  logic [CountBits-1:0] body_count_q;
+
+  // Redirect kill, micro-op granular
+  logic redirect_backend;
+  logic redirect_override;
+  logic kill_named;
+  logic [FtqIdxBits-1:0] redirect_age;
+
+  assign redirect_backend = redirect_i.valid && (redirect_i.src == SqSrcBackend);
+  assign redirect_override = redirect_i.valid && (redirect_i.src == SqSrcOverride);
+  assign kill_named = (redirect_i.kind == SqRedirReplay) || (redirect_i.kind == SqRedirTrap);
+  assign redirect_age = sq_ftq_age(redirect_i.ftq_idx, ftq_head_i, Cfg.FtqEntries);
+
+  // The redirect's outcome only matters to the FTQ and BPU
+  logic unused_redirect;
+  assign unused_redirect = ^{redirect_i.taken, redirect_i.target};
+
+  function automatic logic kill_uop(input sq_ftq_idx_t ftq_idx, input sq_offset_t offset);
+    logic [FtqIdxBits-1:0] age;
+    logic same_block;
+    logic past_offset;
+    age = sq_ftq_age(ftq_idx, ftq_head_i, Cfg.FtqEntries);
+    same_block = ftq_idx == redirect_i.ftq_idx;
+    past_offset = ($signed(offset) > $signed(redirect_i.offset)) ||
+        (kill_named && (offset == redirect_i.offset));
+    return (redirect_override && (age >= redirect_age)) ||
+        (redirect_backend && ((age > redirect_age) || (same_block && past_offset)));
+  endfunction
+
+  // Handshakes
+  logic deliver;
+  logic hold;
+  logic write;
+  logic [PtrBits-1:0] body_write;
+
+  logic live_q;
+
+  assign deliver = out_ready_i && head_valid_q[0];
+  assign hold = head_valid_q[0] && !out_ready_i;
+
+  // Ready rises one cycle after reset ends, so no handshake depends on the reset net itself.
+  // The assertions are gated by the same flop for the same reason.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) live_q <= 1'b0;
+    else live_q <= 1'b1;
+  end
+
+  assign in_ready_o = live_q && (body_count_q <= CountBits'(BodyDepth - InWidth));
+  assign write = in_ready_o && in_valid_i[0];
+  assign body_write = wrap(WideBits'(body_read_q) + WideBits'(body_count_q));
+
+  always_comb begin
+    delivered_o = '0;
+    for (int lane = 0; lane < DecodeWidth; lane++) begin
+      delivered_o = delivered_o + DeliveredBits'(deliver && head_valid_q[lane]);
+    end
+  end
+
+  // Survivors of a redirect
+  logic [DecodeWidth-1:0] head_kill;
+  logic [BodyDepth-1:0] body_valid;
+  logic [BodyDepth-1:0] body_kill;
+  logic [InWidth-1:0] in_kill;
+  logic [InWidth-1:0] in_keep;
+  sum_t body_keep_count;
+  sum_t in_keep_count;
+
+  always_comb begin
+    for (int lane = 0; lane < DecodeWidth; lane++) begin
+      head_kill[lane] = head_valid_q[lane] &&
+          kill_uop(head_uop_q[lane].ftq_idx, head_uop_q[lane].offset);
+    end
+    for (int entry = 0; entry < BodyDepth; entry++) begin
+      body_valid[entry] = CountBits'(wrap(WideBits'(entry + BodyDepth) - WideBits'(body_read_q))) <
+          body_count_q;
+      body_kill[entry] = body_valid[entry] && kill_uop(body_q[entry].ftq_idx, body_q[entry].offset);
+    end
+    for (int lane = 0; lane < InWidth; lane++) begin
+      in_kill[lane] = kill_uop(in_uop_i[lane].ftq_idx, in_uop_i[lane].offset);
+      in_keep[lane] = write && in_valid_i[lane] && !in_kill[lane];
+    end
+
+    body_keep_count = '0;
+    for (int entry = 0; entry < BodyDepth; entry++) begin
+      body_keep_count = body_keep_count + sum_t'(body_valid[entry] && !body_kill[entry]);
+    end
+    in_keep_count = '0;
+    for (int lane = 0; lane < InWidth; lane++) begin
+      in_keep_count = in_keep_count + sum_t'(in_keep[lane]);
+    end
+  end
+
+  // Next occupancy. Program order makes every kill a suffix, so survivors can simply be counted.
+  sum_t total;
+  sum_t take;
+
+  always_comb begin
+    total = body_keep_count + in_keep_count;
+    if (hold) take = '0;
+    else if (total > sum_t'(DecodeWidth)) take = sum_t'(DecodeWidth);
+    else take = total;
+  end
+
+  // Head row refill: body entries first, then the input row shifted past them. The shift uses the
+  // occupancy before the redirect to keep the kill off the data path. A cut body kills the whole
+  // input row, so the lanes where the two counts differ are never valid.
+  sq_uop_t [DecodeWidth-1:0] refill_uop;
+
+  always_comb begin
+    for (int lane = 0; lane < DecodeWidth; lane++) begin
+      refill_uop[lane] = body_q[wrap(WideBits'(body_read_q)+WideBits'(lane))];
+      for (int shift = 0; shift <= lane; shift++) begin
+        if ((body_count_q == CountBits'(shift)) && (lane - shift < InWidth)) begin
+          refill_uop[lane] = in_uop_i[lane-shift];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= '0;
+      body_read_q  <= '0;
+      body_count_q <= '0;
+    end else if (hold) begin
+      head_valid_q <= head_valid_q & ~head_kill;
+      body_count_q <= CountBits'(total);
+    end else begin
+      for (int lane = 0; lane < DecodeWidth; lane++) begin
+        head_valid_q[lane] <= sum_t'(lane) < take;
+      end
+      body_read_q  <= wrap(WideBits'(body_read_q) + WideBits'(take));
+      body_count_q <= CountBits'(total - take);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < DecodeWidth; lane++) begin
+      if (!hold && (sum_t'(lane) < take)) head_uop_q[lane] <= refill_uop[lane];
+    end
+  end
+
+  // Every input lane is written at the tail, also one that goes straight to the head row, whose
+  // slot the read pointer then skips. The slots past the tail are free, so a killed lane is harmless.
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < InWidth; lane++) begin
+      if (write && in_valid_i[lane]) begin
+        body_q[wrap(WideBits'(body_write)+WideBits'(lane))] <= in_uop_i[lane];
+      end
+    end
+  end
+
+  assign out_valid_o = head_valid_q;
+  assign out_uop_o   = head_uop_q;
+
+  // Assertions
+  function automatic logic in_order(input sq_ftq_idx_t older_idx, input sq_offset_t older_offset,
+                                    input sq_ftq_idx_t younger_idx,
+                                    input sq_offset_t younger_offset);
+    logic [FtqIdxBits-1:0] older_age;
+    logic [FtqIdxBits-1:0] younger_age;
+    older_age   = sq_ftq_age(older_idx, ftq_head_i, Cfg.FtqEntries);
+    younger_age = sq_ftq_age(younger_idx, ftq_head_i, Cfg.FtqEntries);
+    return (younger_age > older_age) ||
+        ((younger_idx == older_idx) && (younger_offset > older_offset));
+  endfunction
+
+  logic [DecodeWidth-1:0] head_ordered;
+  logic head_to_body_ordered;
+  logic [BodyDepth-1:0] body_ordered;
+  logic [DeliveredBits-1:0] head_count;
+
+  always_comb begin
+    sq_ftq_idx_t last_idx;
+    sq_offset_t  last_offset;
+    head_ordered = '1;
+    last_idx = head_uop_q[0].ftq_idx;
+    last_offset = head_uop_q[0].offset;
+    for (int lane = 0; lane + 1 < DecodeWidth; lane++) begin
+      if (head_valid_q[lane+1]) begin
+        head_ordered[lane] = in_order(
+          head_uop_q[lane].ftq_idx,
+          head_uop_q[lane].offset,
+          head_uop_q[lane+1].ftq_idx,
+          head_uop_q[lane+1].offset
+        );
+        last_idx = head_uop_q[lane+1].ftq_idx;
+        last_offset = head_uop_q[lane+1].offset;
+      end
+    end
+    head_to_body_ordered =
+        in_order(last_idx, last_offset, body_q[body_read_q].ftq_idx, body_q[body_read_q].offset);
+    for (int entry = 0; entry < BodyDepth; entry++) begin
+      body_ordered[entry] = in_order(
+        body_q[entry].ftq_idx,
+        body_q[entry].offset,
+        body_q[(entry+1)%BodyDepth].ftq_idx,
+        body_q[(entry+1)%BodyDepth].offset
+      );
+    end
+    head_count = '0;
+    for (int lane = 0; lane < DecodeWidth; lane++) begin
+      head_count = head_count + DeliveredBits'(head_valid_q[lane]);
+    end
+  end
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk_i) !live_q |-> !in_ready_o && (out_valid_o == '0))
+  else $error("sq_uopq: handshake active during reset");
+
+  a_no_x :
+  assert property (@(posedge clk_i) disable iff (!live_q) !$isunknown(
+      {in_ready_o, out_valid_o, delivered_o, body_count_q, body_read_q}
+  ))
+  else $error("sq_uopq: unknown control state");
+
+  a_body_bound :
+  assert property (@(posedge clk_i) disable iff (!live_q) body_count_q <= CountBits'(BodyDepth))
+  else $error("sq_uopq: body occupancy out of range");
+
+  if (BodyDepth != 2 ** PtrBits) begin : g_pointer_bound
+    a_pointer_bound :
+    assert property (@(posedge clk_i) disable iff (!live_q) body_read_q < PtrBits'(BodyDepth))
+    else $error("sq_uopq: body read pointer out of range");
+  end
+
+  a_head_packed :
+  assert property (@(posedge clk_i) disable iff (!live_q)
+      (head_valid_q & (head_valid_q + 1'b1)) == '0)
+  else $error("sq_uopq: head row lanes are not packed");
+
+  a_input_packed :
+  assert property (@(posedge clk_i) disable iff (!live_q) (in_valid_i & (in_valid_i + 1'b1)) == '0)
+  else $error("sq_uopq: input lanes are not packed");
+
+  a_head_first :
+  assert property (@(posedge clk_i) disable iff (!live_q) (body_count_q != '0) |-> head_valid_q[0])
+  else $error("sq_uopq: body holds micro-ops while the head row is empty");
+
+  a_write_room :
+  assert property (@(posedge clk_i) disable iff (!live_q)
+      write |-> (CountBits'(InWidth) + body_count_q <= CountBits'(BodyDepth)))
+  else $error("sq_uopq: write without room for a full row");
+
+  a_delivered :
+  assert property (@(posedge clk_i) disable iff (!live_q)
+      delivered_o == (deliver ? head_count : '0))
+  else $error("sq_uopq: delivered count differs from the transfer");
+
+  a_head_order :
+  assert property (@(posedge clk_i) disable iff (!live_q) head_ordered == '1)
+  else $error("sq_uopq: head row lanes out of program order");
+
+  a_head_to_body_order :
+  assert property (@(posedge clk_i) disable iff (!live_q)
+      (body_count_q != '0) |-> head_to_body_ordered)
+  else $error("sq_uopq: body entry older than the head row");
+
+  for (genvar lane = 0; lane + 1 < DecodeWidth; lane++) begin : g_head_kill
+    a_head_kill_is_truncation :
+    assert property (@(posedge clk_i) disable iff (!live_q)
+        head_kill[lane] && head_valid_q[lane+1] |-> head_kill[lane+1])
+    else $error("sq_uopq: redirect kill in the head row is not a tail truncation");
+  end
+
+  for (genvar lane = 0; lane + 1 < InWidth; lane++) begin : g_in_kill
+    a_in_kill_is_truncation :
+    assert property (@(posedge clk_i) disable iff (!live_q)
+        write && in_kill[lane] && in_valid_i[lane+1] |-> in_kill[lane+1])
+    else $error("sq_uopq: redirect kill in the input row is not a tail truncation");
+  end
+
+  a_kill_spans_head_to_body :
+  assert property (@(posedge clk_i) disable iff (!live_q)
+      hold && (head_kill != '0) |-> (body_kill == body_valid) && (!write || in_kill[0]))
+  else $error("sq_uopq: a held head row is cut but younger micro-ops survive");
+
+  a_kill_spans_body_to_input :
+  assert property (@(posedge clk_i) disable iff (!live_q) (body_kill != '0) && write |-> in_kill[0])
+  else $error("sq_uopq: the body is cut but the input row survives");
+
+  for (genvar entry = 0; entry < BodyDepth; entry++) begin : g_body_order
+    localparam int unsigned Next = (entry + 1) % BodyDepth;
+    logic pair_valid;
+
+    assign pair_valid = body_valid[entry] && body_valid[Next] && (PtrBits'(Next) != body_read_q);
+
+    a_body_order :
+    assert property (@(posedge clk_i) disable iff (!live_q) pair_valid |-> body_ordered[entry])
+    else $error("sq_uopq: body entries out of program order");
+
+    a_kill_is_truncation :
+    assert property (@(posedge clk_i) disable iff (!live_q)
+        pair_valid && body_kill[entry] |-> body_kill[Next])
+    else $error("sq_uopq: redirect kill is not a tail truncation");
+  end
+
+endmodule
