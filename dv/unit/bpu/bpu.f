@@ -1,0 +1,8 @@
+rtl/sq_pkg.sv
+dv/unit/bpu/tb_bpu_pkg.sv
+dv/unit/bpu/sq_btb_standin.sv
+dv/unit/bpu/sq_bim_standin.sv
+rtl/sq_bpu_slot_sel.sv
+rtl/sq_ubtb.sv
+rtl/sq_bpu.sv
+dv/unit/bpu/tb_bpu.sv

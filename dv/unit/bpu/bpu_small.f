@@ -1,0 +1,2 @@
++define+SQ_SMALL
+-f dv/unit/bpu/bpu.f

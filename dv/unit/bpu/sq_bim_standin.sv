@@ -1,0 +1,50 @@
+// Behavioural bimodal predictor for the BPU unit test
+module sq_bim
+  import sq_pkg::*;
+  import tb_bpu_pkg::*;
+#(
+    parameter sq_cfg_t Cfg = SqLargeCfg
+) (
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic                                   enable_i,
+    input  logic                                   req_valid_i,
+    input  sq_vaddr_t                              req_pc_i,
+    output logic                                   resp_valid_o,
+    output logic            [Cfg.FetchBytes/2-1:0] resp_p_o,
+    output logic            [Cfg.FetchBytes/2-1:0] resp_h_o,
+    input  sq_pred_update_t                        update_i,
+    output logic                                   drop_o,
+    output logic                                   busy_o
+);
+
+  localparam int unsigned Halfwords = Cfg.FetchBytes / 2;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resp_valid_o <= 1'b0;
+      resp_p_o <= 'x;
+      resp_h_o <= 'x;
+      busy_o <= 1'b0;
+    end else begin
+      resp_valid_o <= req_valid_i && enable_i && !bim_busy_knob && !bim_refuse_knob;
+      resp_p_o <= 'x;
+      resp_h_o <= 'x;
+      if (req_valid_i && enable_i && !bim_busy_knob && !bim_refuse_knob) begin
+        resp_p_o <= '0;
+        resp_h_o <= '0;
+        if (bim_p.exists(packet_base(req_pc_i, Cfg.FetchBytes))) begin
+          resp_p_o <= Halfwords'(bim_p[packet_base(req_pc_i, Cfg.FetchBytes)]);
+        end
+        if (bim_h.exists(packet_base(req_pc_i, Cfg.FetchBytes))) begin
+          resp_h_o <= Halfwords'(bim_h[packet_base(req_pc_i, Cfg.FetchBytes)]);
+        end
+      end
+      busy_o <= bim_busy_knob;
+      if (update_i.valid) bim_updates++;
+    end
+  end
+
+  assign drop_o = bim_drop_knob;
+
+endmodule

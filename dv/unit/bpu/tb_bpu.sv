@@ -1,0 +1,704 @@
+// BPU unit testbench.
+// The BPU runs against stand-in arrays and an FTQ stand-in. A scoreboard follows every block from
+// S0 to S2 and checks the final prediction against a reference model, the override rule, the
+// redirect ranking and the next S0 PC. Directed phases then check the cycle counts.
+module tb;
+  import sq_pkg::*;
+  import tb_bpu_pkg::*;
+
+`ifdef SQ_SMALL
+  localparam sq_cfg_t Cfg = SqSmallCfg;
+`else
+  localparam sq_cfg_t Cfg = SqLargeCfg;
+`endif
+  localparam int unsigned FetchBytes = Cfg.FetchBytes;
+  localparam int unsigned Halfwords = FetchBytes / 2;
+  localparam int unsigned FtqEntries = Cfg.FtqEntries;
+
+  // Loop of the directed phases: A -> B -> C -> D (cut after two branches) -> rest of D -> A
+  localparam sq_vaddr_t PcA = 48'h0000_8000_1000;
+  localparam sq_vaddr_t PcB = 48'h0000_8000_2044;
+  localparam sq_vaddr_t PcC = 48'h0000_8000_3000;
+  localparam sq_vaddr_t PcD = 48'h0000_8000_0fe0;
+  localparam sq_vaddr_t PcE = PcA + FetchBytes;
+  localparam sq_vaddr_t PcF = (PcB & ~sq_vaddr_t'(FetchBytes - 1)) + FetchBytes;
+  localparam sq_vaddr_t RandomBase = 48'h0000_0020_0000;
+
+  logic clk;
+  logic rst_n;
+  sq_vaddr_t boot_pc;
+  logic be_valid;
+  sq_be_redirect_t be_redirect;
+  sq_pd_redirect_t pd_redirect;
+  sq_redirect_t redirect;
+  logic alloc_valid;
+  sq_vaddr_t alloc_pc;
+  sq_vaddr_t alloc_next_pc;
+  sq_pred_t alloc_pred;
+  logic alloc_ready;
+  sq_ftq_idx_t alloc_idx;
+  logic s2_valid;
+  sq_ftq_idx_t s2_idx;
+  sq_pred_t s2_pred;
+  sq_pred_meta_t s2_meta;
+  sq_pred_update_t update;
+  logic ubtb_enable;
+  logic btb_enable;
+  logic bim_enable;
+  logic update_drop;
+
+  sq_bpu #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .boot_pc_i          (boot_pc),
+      .be_redirect_valid_i(be_valid),
+      .be_redirect_i      (be_redirect),
+      .pd_redirect_i      (pd_redirect),
+      .redirect_o         (redirect),
+      .alloc_valid_o      (alloc_valid),
+      .alloc_pc_o         (alloc_pc),
+      .alloc_next_pc_o    (alloc_next_pc),
+      .alloc_pred_o       (alloc_pred),
+      .alloc_ready_i      (alloc_ready),
+      .alloc_idx_i        (alloc_idx),
+      .s2_valid_o         (s2_valid),
+      .s2_idx_o           (s2_idx),
+      .s2_pred_o          (s2_pred),
+      .s2_meta_o          (s2_meta),
+      .update_i           (update),
+      .ubtb_enable_i      (ubtb_enable),
+      .btb_enable_i       (btb_enable),
+      .bim_enable_i       (bim_enable),
+      .update_drop_o      (update_drop)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Checks
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+
+  function automatic void check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("tb: %s", what);
+    end
+  endfunction
+
+  // FTQ stand-in: always a free entry unless the test stalls it
+  sq_ftq_idx_t ftq_idx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ftq_idx <= '0;
+    else if (redirect.valid) ftq_idx <= sq_ftq_next(redirect.ftq_idx, FtqEntries);
+    else if (alloc_valid && alloc_ready) ftq_idx <= sq_ftq_next(ftq_idx, FtqEntries);
+  end
+
+  assign alloc_idx = ftq_idx;
+
+  // Scoreboard of fired blocks
+  typedef struct {
+    sq_vaddr_t pc;
+    sq_pred_t s0_pred;
+    sq_vaddr_t s0_next;
+    sq_pred_t ref_pred;
+    sq_vaddr_t ref_next;
+    logic ref_hit;
+    logic [1:0] ref_way;
+    sq_bim_meta_t ref_bim;
+    logic ubtb_hit;
+    int unsigned fire_cycle;
+  } block_t;
+
+  block_t blocks[64];
+  int unsigned cycle;
+  sq_vaddr_t expect_pc;
+  bit s1_busy;
+  sq_ftq_idx_t s1_idx_shadow;
+  bit s2_busy;
+  sq_ftq_idx_t s2_idx_shadow;
+  sq_ftq_idx_t last_fired_idx;
+  int unsigned fires;
+  int unsigned overrides;
+  int unsigned last_override_cycle;
+  sq_vaddr_t last_override_target;
+  sq_pred_t last_override_s0;
+  int unsigned last_fire_cycle;
+  sq_vaddr_t last_fire_pc;
+  int unsigned first_fire_cycle;
+  sq_redirect_t expected;
+  logic expect_override;
+  logic expect_s2_valid;
+  bit trace;
+
+  initial trace = $test$plusargs("trace");
+
+  function automatic sq_vaddr_t fall_through(input sq_vaddr_t pc, input sq_hw_t end_offset);
+    return packet_base(pc, FetchBytes) + 2 * (sq_vaddr_t'(end_offset) + 1);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      check(!alloc_valid && !s2_valid, "BPU offers a block during reset");
+      cycle = 0;
+      expect_pc = boot_pc;
+      s1_busy = 1'b0;
+      s2_busy = 1'b0;
+      first_fire_cycle = 0;
+    end else begin
+      cycle++;
+      if (trace) begin
+        $display("tb: cycle %0d fire %b pc %h pred %p next %h redirect %p s2 %b/%0d upd %b", cycle,
+                 alloc_valid && alloc_ready, alloc_pc, alloc_pred, alloc_next_pc, redirect,
+                 s2_valid, s2_idx, update.valid);
+      end
+
+      // S0 offers a block in every cycle without a redirect
+      check(alloc_valid == !redirect.valid, "S0 valid differs from no-redirect");
+      if (alloc_valid) begin
+        check(alloc_pc == expect_pc, $sformatf("S0 PC %h, expected %h", alloc_pc, expect_pc));
+        check(!alloc_pred.taken ? alloc_next_pc == fall_through(alloc_pc, alloc_pred.end_offset
+              ) : 1'b1, "S0 fall-through next PC");
+      end
+
+      // Expected redirect: back end, then pre-decode, then the override of the S2 block
+      expect_override = s2_busy &&
+          ((blocks[s2_idx_shadow].ref_pred != blocks[s2_idx_shadow].s0_pred) ||
+           (blocks[s2_idx_shadow].ref_next != blocks[s2_idx_shadow].s0_next));
+      expected = '0;
+      if (be_valid) begin
+        expected = '{
+            valid: 1'b1,
+            src: SqSrcBackend,
+            kind: be_redirect.kind,
+            ftq_idx: be_redirect.ftq_idx,
+            offset: be_redirect.offset,
+            taken: be_redirect.taken,
+            target: be_redirect.target
+        };
+      end else if (pd_redirect.valid) begin
+        expected = '{
+            valid: 1'b1,
+            src: SqSrcPredecode,
+            kind: SqRedirMispredict,
+            ftq_idx: pd_redirect.ftq_idx,
+            offset: sq_offset_t'(pd_redirect.end_offset),
+            taken: pd_redirect.taken,
+            target: pd_redirect.target
+        };
+      end else if (expect_override) begin
+        expected = '{
+            valid: 1'b1,
+            src: SqSrcOverride,
+            kind: SqRedirMispredict,
+            ftq_idx: s2_idx_shadow,
+            offset: sq_offset_t'(blocks[s2_idx_shadow].ref_pred.end_offset),
+            taken: blocks[s2_idx_shadow].ref_pred.taken,
+            target: blocks[s2_idx_shadow].ref_next
+        };
+      end
+      check(redirect.valid == expected.valid, $sformatf(
+            "redirect valid %b, expected %b (cycle %0d)", redirect.valid, expected.valid, cycle));
+      if (expected.valid && redirect.valid) begin
+        check(redirect == expected, $sformatf("redirect %p, expected %p", redirect, expected));
+      end
+      if (redirect.valid && redirect.src == SqSrcOverride) begin
+        check(cycle == blocks[s2_idx_shadow].fire_cycle + 2, "override not two cycles after S0");
+        overrides++;
+        last_override_cycle = cycle;
+        last_override_target = redirect.target;
+        last_override_s0 = blocks[s2_idx_shadow].s0_pred;
+      end
+
+      // S2 output of the block in S2, unless a redirect naming an older block squashes it
+      expect_s2_valid = s2_busy && (!redirect.valid || redirect.ftq_idx == s2_idx_shadow);
+      check(s2_valid == expect_s2_valid, $sformatf(
+            "S2 valid %b, expected %b (cycle %0d)", s2_valid, expect_s2_valid, cycle));
+      if (s2_valid && expect_s2_valid) begin
+        check(s2_idx == s2_idx_shadow, "S2 index");
+        check(s2_pred == blocks[s2_idx_shadow].ref_pred, $sformatf(
+              "S2 prediction %p for PC %h, expected %p",
+              s2_pred,
+              blocks[s2_idx_shadow].pc,
+              blocks[s2_idx_shadow].ref_pred
+              ));
+        check(s2_meta.btb.hit == blocks[s2_idx_shadow].ref_hit, "S2 BTB hit metadata");
+        check(!s2_meta.btb.hit || s2_meta.btb.way == blocks[s2_idx_shadow].ref_way,
+              "S2 BTB way metadata");
+        check(s2_meta.bim == blocks[s2_idx_shadow].ref_bim, $sformatf(
+              "S2 bimodal metadata %p, expected %p", s2_meta.bim, blocks[s2_idx_shadow].ref_bim));
+        check(s2_meta.ubtb.hit == blocks[s2_idx_shadow].ubtb_hit, "S2 micro-BTB hit metadata");
+      end
+
+      check(update_drop == (btb_drop_knob || bim_drop_knob), "update drop is not the OR of drops");
+
+      // Record a fired block with the reference prediction of the arrays as read now
+      if (alloc_valid && alloc_ready) begin
+        blocks[ftq_idx].pc = alloc_pc;
+        blocks[ftq_idx].s0_pred = alloc_pred;
+        blocks[ftq_idx].s0_next = alloc_next_pc;
+        blocks[ftq_idx].ubtb_hit = dut.ubtb_hit;
+        blocks[ftq_idx].fire_cycle = cycle;
+        ref_predict(alloc_pc, FetchBytes,
+                    !btb_busy_knob && !bim_busy_knob && !btb_refuse_knob && btb_enable,
+                    !btb_busy_knob && !bim_busy_knob && !bim_refuse_knob && bim_enable,
+                    blocks[ftq_idx].ref_pred, blocks[ftq_idx].ref_next, blocks[ftq_idx].ref_hit,
+                    blocks[ftq_idx].ref_way, blocks[ftq_idx].ref_bim);
+        if (fires == 0) first_fire_cycle = cycle;
+        fires++;
+        last_fired_idx = ftq_idx;
+        last_fire_cycle = cycle;
+        last_fire_pc = alloc_pc;
+      end
+
+      // Advance the shadow pipeline
+      s2_busy = s1_busy && !redirect.valid;
+      s2_idx_shadow = s1_idx_shadow;
+      s1_busy = alloc_valid && alloc_ready;
+      s1_idx_shadow = ftq_idx;
+      if (redirect.valid) expect_pc = redirect.target;
+      else if (alloc_valid && alloc_ready) expect_pc = alloc_next_pc;
+    end
+  end
+
+  // Stimulus helpers, all applied on the falling edge
+  task automatic quiet_inputs();
+    be_valid = 1'b0;
+    be_redirect = '0;
+    pd_redirect = '0;
+    update = '0;
+  endtask
+
+  task automatic tick();
+    @(negedge clk);
+    quiet_inputs();
+  endtask
+
+  task automatic do_reset(input int unsigned cycles);
+    rst_n = 1'b0;
+    quiet_inputs();
+    repeat (cycles) @(negedge clk);
+    fires = 0;
+    rst_n = 1'b1;
+  endtask
+
+  task automatic load_loop();
+    sq_btb_entry_t entry;
+    btb_table.delete();
+    bim_p.delete();
+    bim_h.delete();
+
+    entry = '0;
+    entry.slots[0] = make_slot(PcA, 2, SqCfiBranch, 48'h0000_8000_0800);
+    entry.slots[1] = make_slot(PcA, 6, SqCfiBranch, PcB);
+    btb_table[PcA] = entry;
+    bim_p[PcA] = 16'h0040;
+    bim_h[PcA] = 16'h0044;
+
+    entry = '0;
+    entry.slots[0] = make_slot(PcB, 1, SqCfiJump, 48'h0000_8000_9000);
+    entry.slots[1] = make_slot(PcB, 5, SqCfiCall, PcC);
+    btb_table[packet_base(PcB, FetchBytes)] = entry;
+
+    entry = '0;
+    entry.slots[0] = make_slot(PcC, 3, SqCfiRet, PcD);
+    btb_table[PcC] = entry;
+
+    entry = '0;
+    entry.slots[0] = make_slot(PcD, 0, SqCfiBranch, 48'h0000_8000_0400);
+    entry.slots[1] = make_slot(PcD, 1, SqCfiBranch, 48'h0000_8000_0500);
+    entry.cut = 1'b1;
+    btb_table[PcD] = entry;
+    bim_p[PcD] = 16'h0000;
+
+    entry = '0;
+    entry.slots[0] = make_slot(PcE, 0, SqCfiJump, PcA);
+    btb_table[PcE] = entry;
+  endtask
+
+  // Back-end restart that takes S0 to a PC
+  task automatic restart_at(input sq_vaddr_t pc);
+    tick();
+    be_valid = 1'b1;
+    be_redirect = '{
+        kind: SqRedirRestart,
+        ftq_idx: last_fired_idx,
+        offset: 5'sd0,
+        taken: 1'b0,
+        target: pc
+    };
+  endtask
+
+  // Send one commit update of a packet's two branches
+  task automatic send_update(input sq_vaddr_t pc, input logic [1:0] taken);
+    sq_btb_entry_t entry;
+    entry = '0;
+    if (btb_table.exists(packet_base(pc, FetchBytes)))
+      entry = btb_table[packet_base(pc, FetchBytes)];
+    update = '0;
+    update.valid = 1'b1;
+    update.pc = pc;
+    for (int s = 0; s < 2; s++) begin
+      update.pd.cfi[s].valid  = entry.slots[s].valid;
+      update.pd.cfi[s].offset = entry.slots[s].offset;
+      update.pd.cfi[s].kind   = entry.slots[s].kind;
+    end
+    update.br_taken = taken;
+  endtask
+
+  // Random program around a 2 MiB boundary, so that carries are used
+  sq_vaddr_t program_pcs[$];
+
+  function automatic sq_vaddr_t random_program_pc();
+    return program_pcs[$urandom_range(program_pcs.size()-1)];
+  endfunction
+
+  task automatic load_random_packet(input sq_vaddr_t base);
+    sq_btb_entry_t entry;
+    int unsigned first;
+    int unsigned second;
+    sq_vaddr_t target;
+    sq_cfi_e kinds[7] = '{
+        SqCfiBranch,
+        SqCfiBranch,
+        SqCfiBranch,
+        SqCfiJump,
+        SqCfiCall,
+        SqCfiRet,
+        SqCfiInd
+    };
+
+    if ($urandom_range(9) < 2) begin
+      btb_table.delete(base);
+      return;
+    end
+    entry = '0;
+    entry.tag = BtbTagBits'($urandom);
+    first = $urandom_range(Halfwords - 1);
+    second = $urandom_range(Halfwords - 1, first);
+    for (int s = 0; s < 2; s++) begin
+      if (s == 1 && (second == first || $urandom_range(3) == 0)) break;
+      target = ($urandom_range(3) == 0) ? (RandomBase + 2 * sq_vaddr_t'($urandom_range(4194303))) -
+          48'h0000_0040_0000 : random_program_pc();
+      if (!sq_target_fits(base, target)) target = random_program_pc();
+      entry.slots[s] = make_slot(base, (s == 0) ? first : second, kinds[$urandom_range(6)], target);
+    end
+    entry.cut = ($urandom_range(2) == 0);
+    btb_table[base] = entry;
+    bim_p[base] = 16'($urandom);
+    bim_h[base] = 16'($urandom);
+  endtask
+
+  task automatic load_random_program(input int unsigned packets);
+    sq_vaddr_t base;
+    btb_table.delete();
+    bim_p.delete();
+    bim_h.delete();
+    program_pcs.delete();
+    for (int i = 0; i < packets; i++) begin
+      base = RandomBase - 48'h0000_0000_6000 + sq_vaddr_t'($urandom_range(3071)) * FetchBytes;
+      program_pcs.push_back(base + 2 * sq_vaddr_t'($urandom_range(Halfwords - 1)));
+    end
+    foreach (program_pcs[i]) load_random_packet(packet_base(program_pcs[i], FetchBytes));
+  endtask
+
+  // Directed phase results
+  int unsigned combo_seen[5];
+  int unsigned seed;
+
+  initial begin
+    int unsigned start_cycle;
+    int unsigned start_fires;
+    int unsigned start_overrides;
+    int unsigned fire_a;
+    sq_ftq_idx_t idx_a;
+    bit found;
+    int unsigned ranking_case;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    rst_n = 1'b0;
+    boot_pc = PcA;
+    alloc_ready = 1'b1;
+    ubtb_enable = 1'b1;
+    btb_enable = 1'b1;
+    bim_enable = 1'b1;
+    {btb_busy_knob, bim_busy_knob, btb_refuse_knob, bim_refuse_knob} = '0;
+    {btb_drop_knob, bim_drop_knob} = '0;
+    fires = 0;
+    overrides = 0;
+    quiet_inputs();
+    load_loop();
+
+    // Boot: the block at the boot PC is offered in the first cycle after reset
+    do_reset(4);
+    @(posedge clk);
+    #1;
+    check(fires == 1 && first_fire_cycle == 1, "boot block not allocated in the first cycle");
+
+    // Loop from the micro-BTB: after one pass, one block per cycle with no redirect
+    repeat (30) tick();
+    start_cycle = cycle;
+    start_fires = fires;
+    start_overrides = overrides;
+    repeat (40) tick();
+    check(fires - start_fires == cycle - start_cycle, $sformatf(
+          "micro-BTB loop: %0d blocks in %0d cycles", fires - start_fires, cycle - start_cycle));
+    check(overrides == start_overrides, "micro-BTB loop still overridden after training");
+    check(overrides == 4, $sformatf(
+          "cold micro-BTB loop raised %0d overrides, expected 4", overrides));
+    $display("tb: loop phase done, %0d blocks, %0d overrides", fires, overrides);
+
+    // Override: the bimodal now says not taken for A's branch, the micro-BTB still says taken
+    bim_p[PcA] = 16'h0000;
+    found = 1'b0;
+    fire_a = 0;
+    idx_a = '0;
+    for (int i = 0; i < 40 && !found; i++) begin
+      @(posedge clk);
+      #1;
+      if (last_fire_cycle == cycle && last_fire_pc == PcA) begin
+        fire_a = cycle;
+        idx_a  = last_fired_idx;
+        found  = 1'b1;
+      end
+    end
+    check(found, "block A never fired after the bimodal change");
+    @(posedge clk);
+    @(posedge clk);
+    #1;
+    check(last_override_cycle == fire_a + 2, "override not raised two cycles after block A");
+    check(last_override_target == PcA + FetchBytes, "override target is not A's fall-through");
+    @(posedge clk);
+    #1;
+    check(last_fire_cycle == fire_a + 3 && last_fire_pc == PcA + FetchBytes,
+          "override target not allocated in the cycle after the override (two bubbles)");
+    check(idx_a == last_fired_idx - 1'b1 || (idx_a == FtqEntries - 1 && last_fired_idx == 0),
+          "block after the override does not follow the overridden block's index");
+    @(negedge clk);
+    repeat (20) tick();
+    start_overrides = overrides;
+    repeat (20) tick();
+    check(overrides == start_overrides, "retrained loop A -> E still overridden");
+    $display("tb: override phase done");
+
+    // Ranking: block A overrides every time; back end and pre-decode redirects land on top of it
+    ranking_case = 0;
+    for (int i = 0; i < 600; i++) begin
+      @(negedge clk);
+      quiet_inputs();
+      if (s2_busy && blocks[s2_idx_shadow].pc == PcA &&
+          blocks[s2_idx_shadow].ref_pred != blocks[s2_idx_shadow].s0_pred) begin
+        unique case (ranking_case)
+          0: begin
+            be_valid = 1'b1;
+            be_redirect = '{
+                kind: SqRedirMispredict,
+                ftq_idx: s2_idx_shadow - 1'b1,
+                offset: 5'sd3,
+                taken: 1'b1,
+                target: PcA
+            };
+            pd_redirect = '{
+                valid: 1'b1,
+                ftq_idx: s2_idx_shadow,
+                taken: 1'b1,
+                end_offset: 4'd5,
+                target: PcA
+            };
+          end
+          1: begin
+            pd_redirect = '{
+                valid: 1'b1,
+                ftq_idx: s2_idx_shadow,
+                taken: 1'b1,
+                end_offset: 4'd6,
+                target: PcA
+            };
+          end
+          2: begin
+            pd_redirect = '{
+                valid: 1'b1,
+                ftq_idx: s2_idx_shadow - 1'b1,
+                taken: 1'b0,
+                end_offset: sq_hw_t'(Halfwords - 1),
+                target: PcA
+            };
+          end
+          3: begin
+            be_valid = 1'b1;
+            be_redirect = '{
+                kind: SqRedirReplay,
+                ftq_idx: s2_idx_shadow - 1'b1,
+                offset: -5'sd1,
+                taken: 1'b0,
+                target: PcA
+            };
+          end
+          default: ;
+        endcase
+        combo_seen[ranking_case]++;
+        ranking_case = (ranking_case + 1) % 5;
+      end
+      if (last_fire_pc == PcA && last_fire_cycle == cycle) bim_p[PcA] = bim_p[PcA] ^ 16'h0040;
+    end
+    foreach (combo_seen[i])
+    check(combo_seen[i] > 2, $sformatf("ranking case %0d hit only %0d times", i, combo_seen[i]));
+    tick();
+    $display("tb: ranking phase done, cases %p", combo_seen);
+
+    // Commit updates move the micro-BTB counter of A's branch
+    load_loop();
+    restart_at(PcA);
+    repeat (40) tick();
+    start_overrides = overrides;
+    repeat (10) tick();
+    check(overrides == start_overrides, "loop not settled before the counter updates");
+    $display("tb: counter update phase starts at cycle %0d", cycle);
+    send_update(PcA, 2'b00);
+    tick();
+    send_update(PcA, 2'b00);
+    tick();
+    send_update(PcB, 2'b00);
+    tick();
+    start_overrides = overrides;
+    repeat (12) tick();
+    check(overrides == start_overrides + 1, $sformatf(
+          "not-taken updates gave %0d overrides, expected 1", overrides - start_overrides));
+    check(last_override_s0.taken == 1'b0 && last_override_s0.end_offset == Halfwords - 1,
+          "micro-BTB still predicted a taken branch after two not-taken updates");
+    start_overrides = overrides;
+    repeat (20) tick();
+    check(overrides == start_overrides, "loop not settled after the not-taken updates");
+
+    // Taken updates raise the first branch's counter past the bimodal's not-taken
+    for (int i = 0; i < 3; i++) begin
+      send_update(PcA, 2'b11);
+      tick();
+    end
+    start_overrides = overrides;
+    repeat (12) tick();
+    check(overrides == start_overrides + 1, $sformatf(
+          "taken updates gave %0d overrides, expected 1", overrides - start_overrides));
+    check(last_override_s0.taken == 1'b1 && last_override_s0.end_offset == 2,
+          "micro-BTB did not predict the first branch taken after taken updates");
+    start_overrides = overrides;
+    repeat (20) tick();
+    check(overrides == start_overrides, "loop not settled after the taken updates");
+    $display("tb: counter update phase done");
+
+    // A BTB entry that goes away is dropped from the micro-BTB after one override
+    btb_table[PcF] = '{tag: '0, cut: 1'b0, slots: '{'0, make_slot(PcF, 0, SqCfiJump, PcA)}};
+    btb_table.delete(packet_base(PcB, FetchBytes));
+    repeat (30) tick();
+    start_overrides = overrides;
+    repeat (20) tick();
+    check(overrides == start_overrides, "stale micro-BTB entry still overridden");
+    $display("tb: stale entry phase done");
+
+    // FTQ full now and then: S0 waits, S1 and S2 drain
+    for (int i = 0; i < 120; i++) begin
+      tick();
+      alloc_ready = $urandom_range(1);
+    end
+    alloc_ready   = 1'b1;
+
+    // Busy arrays, refused reads, enables
+    btb_busy_knob = 1'b1;
+    repeat (20) tick();
+    btb_busy_knob = 1'b0;
+    bim_busy_knob = 1'b1;
+    repeat (20) tick();
+    bim_busy_knob = 1'b0;
+    ubtb_enable   = 1'b0;
+    repeat (20) tick();
+    ubtb_enable = 1'b1;
+    btb_enable  = 1'b0;
+    repeat (20) tick();
+    btb_enable = 1'b1;
+    bim_enable = 1'b0;
+    repeat (20) tick();
+    bim_enable = 1'b1;
+    repeat (20) tick();
+    $display("tb: stall, busy and enable phases done");
+
+    // Random program with random stalls, redirects, array changes and commit updates
+    load_random_program(24);
+    boot_pc = random_program_pc();
+    do_reset(3);
+    for (int i = 0; i < 6000; i++) begin
+      tick();
+      if (i == 3000) begin
+        boot_pc = random_program_pc();
+        rst_n   = 1'b0;
+        repeat (2) tick();
+        rst_n = 1'b1;
+        continue;
+      end
+      alloc_ready = $urandom_range(9) < 8;
+      btb_refuse_knob = $urandom_range(19) == 0;
+      bim_refuse_knob = $urandom_range(19) == 0;
+      btb_busy_knob = (i % 1000) < 30;
+      bim_busy_knob = (i % 1000) >= 500 && (i % 1000) < 520;
+      btb_drop_knob = $urandom_range(15) == 0;
+      bim_drop_knob = $urandom_range(15) == 0;
+      ubtb_enable = (i % 1500) >= 40;
+      if ($urandom_range(29) == 0) begin
+        load_random_packet(packet_base(random_program_pc(), FetchBytes));
+      end
+      if ($urandom_range(19) == 0) begin
+        be_valid = 1'b1;
+        be_redirect = '{
+            kind: sq_redir_kind_e'($urandom_range(3)),
+            ftq_idx: last_fired_idx - sq_ftq_idx_t'($urandom_range(3)),
+            offset: sq_offset_t'($urandom_range(Halfwords) - 1),
+            taken: 1'($urandom),
+            target: random_program_pc()
+        };
+      end
+      if ($urandom_range(14) == 0) begin
+        pd_redirect = '{
+            valid: 1'b1,
+            ftq_idx:
+            (
+            s2_busy && $urandom_range(1)
+            ) ?
+            s2_idx_shadow
+            :
+            last_fired_idx
+            -
+            sq_ftq_idx_t
+            '(
+            $urandom_range(2, 4)
+            ),
+            taken: 1'($urandom),
+            end_offset: sq_hw_t'($urandom_range(Halfwords - 1)),
+            target: random_program_pc()
+        };
+      end
+      if ($urandom_range(3) == 0) begin
+        send_update(random_program_pc(), 2'($urandom));
+      end
+    end
+    {btb_busy_knob, bim_busy_knob, btb_refuse_knob, bim_refuse_knob} = '0;
+    {btb_drop_knob, bim_drop_knob} = '0;
+    repeat (5) tick();
+    check(btb_updates > 0 && bim_updates > 0, "updates never reached the arrays");
+    check(overrides > 100, $sformatf("random phase raised only %0d overrides", overrides));
+
+    $display("tb: %0d blocks, %0d overrides, %0d checks", fires, overrides, checks);
+    $display("%0d passed, %0d failed", checks - errors, errors);
+    if (errors != 0) $fatal(1, "tb: %0d checks failed", errors);
+    $finish;
+  end
+
+  initial begin
+    #2000000;
+    $fatal(1, "tb: timeout");
+  end
+
+endmodule

@@ -1,0 +1,518 @@
+// Next-PC stage, prediction pipeline and redirect arbiter.
+// S0 holds the PC, searches the micro-BTB, allocates the block in the FTQ with the micro-BTB's
+// prediction and reads the main BTB and the bimodal arrays. S1 turns the array data into the final
+// prediction and compares it with S0's, and S2 writes it to the FTQ and overrides S0 when the two
+// differ. Every redirect source is ranked here and broadcast to the whole front end.
+module sq_bpu
+  import sq_pkg::*;
+#(
+    parameter sq_cfg_t Cfg = SqLargeCfg
+) (
+    input logic      clk_i,
+    input logic      rst_ni,
+    input sq_vaddr_t boot_pc_i,
+
+    // Redirect sources and broadcast
+    input  logic            be_redirect_valid_i,
+    input  sq_be_redirect_t be_redirect_i,
+    input  sq_pd_redirect_t pd_redirect_i,
+    output sq_redirect_t    redirect_o,
+
+    // FTQ allocation (S0)
+    output logic        alloc_valid_o,
+    output sq_vaddr_t   alloc_pc_o,
+    output sq_vaddr_t   alloc_next_pc_o,
+    output sq_pred_t    alloc_pred_o,
+    input  logic        alloc_ready_i,
+    input  sq_ftq_idx_t alloc_idx_i,
+
+    // Final prediction (S2)
+    output logic          s2_valid_o,
+    output sq_ftq_idx_t   s2_idx_o,
+    output sq_pred_t      s2_pred_o,
+    output sq_pred_meta_t s2_meta_o,
+
+    // Commit updates and controls
+    input  sq_pred_update_t update_i,
+    input  logic            ubtb_enable_i,
+    input  logic            btb_enable_i,
+    input  logic            bim_enable_i,
+    output logic            update_drop_o
+);
+
+  localparam int unsigned Halfwords = Cfg.FetchBytes / 2;
+  localparam int unsigned PacketBits = $clog2(Cfg.FetchBytes);
+  localparam int unsigned HwIdxBits = PacketBits - 1;
+  localparam int unsigned PacketNumBits = VaddrBits - PacketBits;
+  localparam int unsigned UbtbIndexBits = $clog2(Cfg.UbtbEntries);
+  localparam int unsigned BtbUpperBits = VaddrBits - TargetLoBits - 1;
+  localparam int unsigned TagChunks = (PacketNumBits + UbtbTagBits - 1) / UbtbTagBits;
+  localparam sq_hw_t LastHw = sq_hw_t'(Halfwords - 1);
+  localparam sq_hw_t OutsideMask = ~LastHw;
+
+  // The small build keeps only 12 low target bits per micro-BTB slot, to fit its flop budget.
+  // A block whose target lies farther away is left to the main BTB and its S2 override.
+  localparam int unsigned UbtbLoBits = (Cfg.UbtbEntries >= 32) ? TargetLoBits : 12;
+  localparam int unsigned UbtbUpperBits = VaddrBits - UbtbLoBits - 1;
+
+  // Micro-BTB tag: packet number folded into UbtbTagBits
+  function automatic logic [UbtbTagBits-1:0] ubtb_tag(input logic [PacketNumBits-1:0] packet);
+    logic [TagChunks*UbtbTagBits-1:0] padded;
+    logic [UbtbTagBits-1:0] tag;
+    padded = (TagChunks * UbtbTagBits)'(packet);
+    tag = '0;
+    for (int i = 0; i < TagChunks; i++) tag = tag ^ padded[i*UbtbTagBits+:UbtbTagBits];
+    return tag;
+  endfunction
+
+  // Redirect arbiter: back end, then pre-decode, then the S2 override
+  logic override_valid;
+  logic s2_valid_q;
+  sq_ftq_idx_t s2_idx_q;
+  sq_pred_t s2_pred_q;
+  sq_vaddr_t s2_next_pc_q;
+
+  always_comb begin
+    redirect_o = '0;
+    if (be_redirect_valid_i) begin
+      redirect_o.valid = 1'b1;
+      redirect_o.src = SqSrcBackend;
+      redirect_o.kind = be_redirect_i.kind;
+      redirect_o.ftq_idx = be_redirect_i.ftq_idx;
+      redirect_o.offset = be_redirect_i.offset;
+      redirect_o.taken = be_redirect_i.taken;
+      redirect_o.target = be_redirect_i.target;
+    end else if (pd_redirect_i.valid) begin
+      redirect_o.valid = 1'b1;
+      redirect_o.src = SqSrcPredecode;
+      redirect_o.kind = SqRedirMispredict;
+      redirect_o.ftq_idx = pd_redirect_i.ftq_idx;
+      redirect_o.offset = sq_offset_t'(pd_redirect_i.end_offset);
+      redirect_o.taken = pd_redirect_i.taken;
+      redirect_o.target = pd_redirect_i.target;
+    end else if (override_valid) begin
+      redirect_o.valid = 1'b1;
+      redirect_o.src = SqSrcOverride;
+      redirect_o.kind = SqRedirMispredict;
+      redirect_o.ftq_idx = s2_idx_q;
+      redirect_o.offset = sq_offset_t'(s2_pred_q.end_offset);
+      redirect_o.taken = s2_pred_q.taken;
+      redirect_o.target = s2_next_pc_q;
+    end
+  end
+
+  // S0: PC register and micro-BTB
+  logic s0_valid;
+  logic s0_fire;
+  sq_vaddr_t s0_pc_q;
+  sq_vaddr_t s0_pc;
+
+  logic ubtb_hit;
+  logic [UbtbIndexBits-1:0] ubtb_index;
+  sq_pred_t ubtb_pred;
+  logic [UbtbLoBits-1:0] ubtb_lo;
+  sq_carry_e ubtb_carry;
+  sq_vaddr_t ubtb_next_pc;
+
+  // S0 holds a PC whenever reset is released. Reset is released synchronously, so it can qualify
+  // the valid directly and the boot block is offered in the first cycle after reset.
+  assign s0_valid = rst_ni;
+  assign s0_pc = s0_pc_q;
+
+  assign alloc_valid_o = s0_valid && !redirect_o.valid;
+  assign alloc_pc_o = s0_pc;
+  assign alloc_next_pc_o = ubtb_next_pc;
+  assign alloc_pred_o = ubtb_pred;
+  assign s0_fire = alloc_valid_o && alloc_ready_i;
+
+  // The boot PC is loaded on the clock edges while reset is held, which keeps a boot mux out of
+  // the micro-BTB loop. The synchronous release guarantees at least one such edge.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) s0_pc_q <= boot_pc_i;
+    else if (redirect_o.valid) s0_pc_q <= redirect_o.target;
+    else if (s0_fire) s0_pc_q <= ubtb_next_pc;
+  end
+
+  // Commit branches for the micro-BTB counters
+  sq_br_slot_t [1:0] update_cfi;
+
+  for (genvar c = 0; c < 2; c++) begin : g_update_cfi
+    assign update_cfi[c] = '{
+            valid: update_i.pd.cfi[c].valid,
+            offset: update_i.pd.cfi[c].offset,
+            kind: update_i.pd.cfi[c].kind
+        };
+  end
+
+  // S2 training port of the micro-BTB
+  logic ubtb_train;
+  logic s2_keep_q;
+  logic [UbtbTagBits-1:0] s2_tag_q;
+  logic s2_cut_q;
+  sq_cfi_e [1:0] s2_kind_q;
+  logic [1:0][HwIdxBits-1:0] s2_offset_q;
+  logic [1:0][UbtbLoBits-1:0] s2_lo_q;
+  sq_carry_e [1:0] s2_carry_q;
+  logic [1:0] s2_dir_q;
+
+  sq_ubtb #(
+      .Cfg   (Cfg),
+      .LoBits(UbtbLoBits)
+  ) u_ubtb (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .enable_i      (ubtb_enable_i),
+      .lookup_pc_i   (s0_pc[VaddrBits-1:1]),
+      .lookup_tag_i  (ubtb_tag(s0_pc[VaddrBits-1:PacketBits])),
+      .hit_o         (ubtb_hit),
+      .hit_index_o   (ubtb_index),
+      .pred_o        (ubtb_pred),
+      .target_lo_o   (ubtb_lo),
+      .target_carry_o(ubtb_carry),
+      .next_pc_o     (ubtb_next_pc),
+      .train_valid_i (ubtb_train),
+      .train_keep_i  (s2_keep_q),
+      .train_tag_i   (s2_tag_q),
+      .train_cut_i   (s2_cut_q),
+      .train_kind_i  (s2_kind_q),
+      .train_offset_i(s2_offset_q),
+      .train_lo_i    (s2_lo_q),
+      .train_carry_i (s2_carry_q),
+      .train_dir_i   (s2_dir_q),
+      .update_valid_i(update_i.valid),
+      .update_tag_i  (ubtb_tag(update_i.pc[VaddrBits-1:PacketBits])),
+      .update_cfi_i  (update_cfi),
+      .update_taken_i(update_i.br_taken)
+  );
+
+  // Main BTB and bimodal arrays, read in S0
+  logic btb_resp_valid;
+  logic btb_resp_hit;
+  logic [1:0] btb_resp_way;
+  sq_btb_entry_t btb_resp_entry;
+  logic btb_drop;
+  logic btb_busy;
+  logic bim_resp_valid;
+  logic [Halfwords-1:0] bim_resp_p;
+  logic [Halfwords-1:0] bim_resp_h;
+  logic bim_drop;
+  logic bim_busy;
+
+  sq_btb #(
+      .Cfg(Cfg)
+  ) u_btb (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .enable_i    (btb_enable_i),
+      .req_valid_i (s0_valid),
+      .req_pc_i    (s0_pc),
+      .resp_valid_o(btb_resp_valid),
+      .resp_hit_o  (btb_resp_hit),
+      .resp_way_o  (btb_resp_way),
+      .resp_entry_o(btb_resp_entry),
+      .update_i    (update_i),
+      .drop_o      (btb_drop),
+      .busy_o      (btb_busy)
+  );
+
+  sq_bim #(
+      .Cfg(Cfg)
+  ) u_bim (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .enable_i    (bim_enable_i),
+      .req_valid_i (s0_valid),
+      .req_pc_i    (s0_pc),
+      .resp_valid_o(bim_resp_valid),
+      .resp_p_o    (bim_resp_p),
+      .resp_h_o    (bim_resp_h),
+      .update_i    (update_i),
+      .drop_o      (bim_drop),
+      .busy_o      (bim_busy)
+  );
+
+  assign update_drop_o = btb_drop || bim_drop;
+
+  // S1 registers
+  logic s1_valid_q;
+  logic [VaddrBits-1:1] s1_pc_q;
+  sq_ftq_idx_t s1_idx_q;
+  sq_pred_t s1_s0_pred_q;
+  logic [UbtbLoBits-1:0] s1_s0_lo_q;
+  sq_carry_e s1_s0_carry_q;
+  logic s1_ubtb_hit_q;
+  logic [UbtbIndexBits-1:0] s1_ubtb_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) s1_valid_q <= 1'b0;
+    else s1_valid_q <= s0_fire;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s0_fire) begin
+      s1_pc_q <= s0_pc[VaddrBits-1:1];
+      s1_idx_q <= alloc_idx_i;
+      s1_s0_pred_q <= ubtb_pred;
+      s1_s0_lo_q <= ubtb_lo;
+      s1_s0_carry_q <= ubtb_carry;
+      s1_ubtb_hit_q <= ubtb_hit;
+      s1_ubtb_index_q <= ubtb_index;
+    end
+  end
+
+  // S1: final prediction from the array data
+  sq_hw_t s1_start;
+  logic arrays_ready;
+  logic btb_hit;
+  logic bim_valid;
+  sq_br_slot_t [1:0] btb_slots;
+  logic [1:0] btb_dir;
+  sq_pred_t final_pred;
+  logic final_taken_slot;
+
+  assign s1_start = sq_hw_t'(s1_pc_q[PacketBits-1:1]);
+  assign arrays_ready = !btb_busy && !bim_busy;
+  assign btb_hit = arrays_ready && btb_resp_valid && btb_resp_hit;
+  assign bim_valid = arrays_ready && bim_resp_valid;
+
+  for (genvar s = 0; s < 2; s++) begin : g_btb_slot
+    assign btb_slots[s] = '{
+            valid: btb_hit && btb_resp_entry.slots[s].valid,
+            offset: btb_resp_entry.slots[s].offset,
+            kind: btb_resp_entry.slots[s].kind
+        };
+    assign btb_dir[s] = bim_valid && bim_resp_p[btb_resp_entry.slots[s].offset[HwIdxBits-1:0]];
+  end
+
+  sq_bpu_slot_sel #(
+      .Cfg(Cfg)
+  ) u_final_sel (
+      .start_i     (s1_start),
+      .cut_i       (btb_hit && btb_resp_entry.cut),
+      .slots_i     (btb_slots),
+      .dir_i       (btb_dir),
+      .pred_o      (final_pred),
+      .taken_slot_o(final_taken_slot)
+  );
+
+  // S1: slot targets, with the block PC's carry adders off the SRAM path
+  logic [BtbUpperBits-1:0] btb_upper;
+  logic [BtbUpperBits-1:0] btb_upper_inc;
+  logic [BtbUpperBits-1:0] btb_upper_dec;
+  sq_vaddr_t [1:0] slot_target;
+
+  assign btb_upper = s1_pc_q[VaddrBits-1:TargetLoBits+1];
+  assign btb_upper_inc = btb_upper + 1'b1;
+  assign btb_upper_dec = btb_upper - 1'b1;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      unique case (btb_resp_entry.slots[s].target.carry)
+        SqCarryInc: slot_target[s][VaddrBits-1:TargetLoBits+1] = btb_upper_inc;
+        SqCarryDec: slot_target[s][VaddrBits-1:TargetLoBits+1] = btb_upper_dec;
+        default: slot_target[s][VaddrBits-1:TargetLoBits+1] = btb_upper;
+      endcase
+      slot_target[s][TargetLoBits:0] = {btb_resp_entry.slots[s].target.lo, 1'b0};
+    end
+  end
+
+  // S1: final next PC
+  logic [PacketNumBits-1:0] s1_packet;
+  logic [PacketNumBits-1:0] s1_packet_inc;
+  sq_vaddr_t final_target;
+  sq_vaddr_t final_fall_pc;
+  sq_vaddr_t final_next_pc;
+
+  assign s1_packet = s1_pc_q[VaddrBits-1:PacketBits];
+  assign s1_packet_inc = s1_packet + 1'b1;
+  assign final_target = slot_target[final_taken_slot];
+  assign final_fall_pc = (final_pred.end_offset == LastHw) ? {s1_packet_inc, PacketBits'(0)} :
+      {s1_packet, HwIdxBits'(final_pred.end_offset + 1'b1), 1'b0};
+  assign final_next_pc = final_pred.taken ? final_target : final_fall_pc;
+
+  // S1: S0's target in full, and the comparison that raises an override
+  logic [UbtbUpperBits-1:0] ubtb_upper;
+  logic [UbtbUpperBits-1:0] ubtb_upper_inc;
+  logic [UbtbUpperBits-1:0] ubtb_upper_dec;
+  sq_vaddr_t s0_target;
+  logic mismatch;
+
+  assign ubtb_upper = s1_pc_q[VaddrBits-1:UbtbLoBits+1];
+  assign ubtb_upper_inc = ubtb_upper + 1'b1;
+  assign ubtb_upper_dec = ubtb_upper - 1'b1;
+
+  always_comb begin
+    unique case (s1_s0_carry_q)
+      SqCarryInc: s0_target[VaddrBits-1:UbtbLoBits+1] = ubtb_upper_inc;
+      SqCarryDec: s0_target[VaddrBits-1:UbtbLoBits+1] = ubtb_upper_dec;
+      default: s0_target[VaddrBits-1:UbtbLoBits+1] = ubtb_upper;
+    endcase
+    s0_target[UbtbLoBits:0] = {s1_s0_lo_q, 1'b0};
+  end
+
+  assign mismatch = (final_pred != s1_s0_pred_q) || (final_pred.taken && (final_target != s0_target));
+
+  // S1: micro-BTB copy of the BTB entry. A slot whose target is out of the micro-BTB's reach is
+  // left out, and the main BTB overrides the block when that slot matters.
+  sq_cfi_e [1:0] train_kind;
+  logic [1:0][HwIdxBits-1:0] train_offset;
+  logic [1:0][UbtbLoBits-1:0] train_lo;
+  sq_carry_e [1:0] train_carry;
+  logic [1:0] train_fits;
+  logic train_keep;
+
+  if (UbtbLoBits == TargetLoBits) begin : g_train_same
+    always_comb begin
+      for (int s = 0; s < 2; s++) begin
+        train_lo[s] = btb_resp_entry.slots[s].target.lo;
+        unique case (btb_resp_entry.slots[s].target.carry)
+          SqCarryInc: train_carry[s] = SqCarryInc;
+          SqCarryDec: train_carry[s] = SqCarryDec;
+          default: train_carry[s] = SqCarrySame;
+        endcase
+        train_fits[s] = 1'b1;
+      end
+    end
+  end else begin : g_train_narrow
+    always_comb begin
+      for (int s = 0; s < 2; s++) begin
+        train_lo[s]   = slot_target[s][UbtbLoBits:1];
+        train_fits[s] = 1'b1;
+        if (slot_target[s][VaddrBits-1:UbtbLoBits+1] == ubtb_upper_inc) train_carry[s] = SqCarryInc;
+        else if (slot_target[s][VaddrBits-1:UbtbLoBits+1] == ubtb_upper_dec) begin
+          train_carry[s] = SqCarryDec;
+        end else begin
+          train_carry[s] = SqCarrySame;
+          train_fits[s]  = slot_target[s][VaddrBits-1:UbtbLoBits+1] == ubtb_upper;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      if (btb_slots[s].valid && ((btb_slots[s].offset & OutsideMask) == '0) && train_fits[s]) begin
+        train_kind[s] = btb_slots[s].kind;
+      end else begin
+        train_kind[s] = SqCfiNone;
+      end
+      train_offset[s] = btb_slots[s].offset[HwIdxBits-1:0];
+    end
+  end
+
+  assign train_keep = (train_kind[0] != SqCfiNone) || (train_kind[1] != SqCfiNone);
+
+  // S1: metadata for the FTQ
+  sq_pred_meta_t final_meta;
+
+  always_comb begin
+    final_meta = '0;
+    final_meta.btb.hit = btb_hit;
+    final_meta.btb.way = btb_hit ? btb_resp_way : '0;
+    for (int s = 0; s < 2; s++) begin
+      final_meta.bim.valid[s] = bim_valid && final_pred.slots[s].valid;
+      final_meta.bim.p[s] = final_meta.bim.valid[s] &&
+          bim_resp_p[final_pred.slots[s].offset[HwIdxBits-1:0]];
+      final_meta.bim.h[s] = final_meta.bim.valid[s] &&
+          bim_resp_h[final_pred.slots[s].offset[HwIdxBits-1:0]];
+    end
+    final_meta.ubtb.hit = s1_ubtb_hit_q;
+    final_meta.ubtb.index[UbtbIndexBits-1:0] = s1_ubtb_index_q;
+  end
+
+  // S2 registers; the array-side outcome is settled in S1 so that S2 drives the override from flops
+  logic s2_mismatch_q;
+  sq_pred_meta_t s2_meta_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) s2_valid_q <= 1'b0;
+    else s2_valid_q <= s1_valid_q && !redirect_o.valid;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_valid_q) begin
+      s2_idx_q <= s1_idx_q;
+      s2_pred_q <= final_pred;
+      s2_next_pc_q <= final_next_pc;
+      s2_meta_q <= final_meta;
+      s2_mismatch_q <= mismatch;
+      s2_keep_q <= train_keep;
+      s2_tag_q <= ubtb_tag(s1_pc_q[VaddrBits-1:PacketBits]);
+      s2_cut_q <= btb_hit && btb_resp_entry.cut;
+      s2_kind_q <= train_kind;
+      s2_offset_q <= train_offset;
+      s2_lo_q <= train_lo;
+      s2_carry_q <= train_carry;
+      s2_dir_q <= btb_dir;
+    end
+  end
+
+  // S2 outputs. A redirect naming this block keeps its write; any older one squashes it.
+  assign override_valid = s2_valid_q && s2_mismatch_q;
+  assign s2_valid_o = s2_valid_q && (!redirect_o.valid || (redirect_o.ftq_idx == s2_idx_q));
+  assign s2_idx_o = s2_idx_q;
+  assign s2_pred_o = s2_pred_q;
+  assign s2_meta_o = s2_meta_q;
+  assign ubtb_train = s2_valid_o && s2_mismatch_q;
+
+  // Tag bits of the BTB response are checked inside the BTB
+  logic unused_btb_tag;
+  assign unused_btb_tag = ^btb_resp_entry.tag;
+
+  // Assertions
+  a_valids_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {alloc_valid_o, s2_valid_o, redirect_o.valid, s1_valid_q, s2_valid_q}
+  ))
+  else $error("sq_bpu: unknown valid");
+
+  a_redirect_src_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) redirect_o.valid |-> !$isunknown(
+      {redirect_o.src, redirect_o.ftq_idx, redirect_o.target}
+  ))
+  else $error("sq_bpu: unknown redirect fields");
+
+  a_no_alloc_on_redirect :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) redirect_o.valid |-> !alloc_valid_o)
+  else $error("sq_bpu: allocation in a redirect cycle");
+
+  a_alloc_only_s0_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_o |-> s0_valid)
+  else $error("sq_bpu: allocation without an S0 block");
+
+  a_backend_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      be_redirect_valid_i |-> redirect_o.valid && (redirect_o.src == SqSrcBackend))
+  else $error("sq_bpu: back-end redirect lost arbitration");
+
+  a_predecode_second :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !be_redirect_valid_i && pd_redirect_i.valid |-> redirect_o.src == SqSrcPredecode)
+  else $error("sq_bpu: pre-decode redirect lost to the override");
+
+  a_override_from_s2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      redirect_o.valid && (redirect_o.src == SqSrcOverride) |-> s2_valid_o && s2_mismatch_q)
+  else $error("sq_bpu: override without a differing S2 block");
+
+  a_pipe_empty_after_redirect :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      redirect_o.valid |=> !s1_valid_q && !s2_valid_q)
+  else $error("sq_bpu: S1 or S2 survived a redirect");
+
+  a_s0_end_in_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_valid_o |-> (alloc_pred_o.end_offset >= sq_hw_t'(s0_pc[PacketBits-1:1])) &&
+      ((alloc_pred_o.end_offset & OutsideMask) == '0))
+  else $error("sq_bpu: S0 block end outside the block");
+
+  a_s2_end_in_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_valid_o |-> (s2_pred_o.end_offset & OutsideMask) == '0)
+  else $error("sq_bpu: S2 block end outside the packet");
+
+  a_train_only_s2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ubtb_train |-> s2_valid_q)
+  else $error("sq_bpu: micro-BTB training without an S2 block");
+
+endmodule
