@@ -55,13 +55,16 @@ module sq_bpu
   localparam int unsigned UbtbLoBits = (Cfg.UbtbEntries >= 32) ? TargetLoBits : 12;
   localparam int unsigned UbtbUpperBits = VaddrBits - UbtbLoBits - 1;
 
-  // Micro-BTB tag: packet number folded into UbtbTagBits
-  function automatic logic [UbtbTagBits-1:0] ubtb_tag(input logic [PacketNumBits-1:0] packet);
+  // Micro-BTB tag: packet number folded into UbtbTagBits, start halfword into the top bits
+  function automatic logic [UbtbTagBits-1:0] ubtb_tag(input sq_vaddr_t pc);
     logic [TagChunks*UbtbTagBits-1:0] padded;
     logic [UbtbTagBits-1:0] tag;
-    padded = (TagChunks * UbtbTagBits)'(packet);
+    padded = (TagChunks * UbtbTagBits)'(pc[VaddrBits-1:PacketBits]);
     tag = '0;
     for (int i = 0; i < TagChunks; i++) tag = tag ^ padded[i*UbtbTagBits+:UbtbTagBits];
+    for (int unsigned pos = 1; pos < PacketBits; pos++) begin
+      tag[UbtbTagBits-pos] = tag[UbtbTagBits-pos] ^ pc[pos];
+    end
     return tag;
   endfunction
 
@@ -163,7 +166,7 @@ module sq_bpu
       .rst_ni        (rst_ni),
       .enable_i      (ubtb_enable_i),
       .lookup_pc_i   (s0_pc[VaddrBits-1:1]),
-      .lookup_tag_i  (ubtb_tag(s0_pc[VaddrBits-1:PacketBits])),
+      .lookup_tag_i  (ubtb_tag(s0_pc)),
       .hit_o         (ubtb_hit),
       .hit_index_o   (ubtb_index),
       .pred_o        (ubtb_pred),
@@ -180,7 +183,7 @@ module sq_bpu
       .train_carry_i (s2_carry_q),
       .train_dir_i   (s2_dir_q),
       .update_valid_i(update_i.valid),
-      .update_tag_i  (ubtb_tag(update_i.pc[VaddrBits-1:PacketBits])),
+      .update_tag_i  (ubtb_tag(update_i.pc)),
       .update_cfi_i  (update_cfi),
       .update_taken_i(update_i.br_taken)
   );
@@ -437,7 +440,7 @@ module sq_bpu
       s2_meta_q <= final_meta;
       s2_mismatch_q <= mismatch;
       s2_keep_q <= train_keep;
-      s2_tag_q <= ubtb_tag(s1_pc_q[VaddrBits-1:PacketBits]);
+      s2_tag_q <= ubtb_tag({s1_pc_q, 1'b0});
       s2_cut_q <= btb_hit && btb_resp_entry.cut;
       s2_kind_q <= train_kind;
       s2_offset_q <= train_offset;
