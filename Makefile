@@ -26,3 +26,7 @@ elab: $(addprefix tool-elab-,$(BUILDS))
 
 # Full-size synthesis and flop count
 synth: $(addprefix tool-synth-,$(BUILDS))
+
+# Unit tests (Verilator), one line per test in dv/unit/tests.list
+unit:
+	dv/run_unit.sh $(BUILD_DIR)/unit

@@ -1,0 +1,43 @@
+#!/usr/bin/env bash
+# Builds and runs the unit tests of dv/unit/tests.list under Verilator, in parallel.
+# Usage: run_unit.sh BUILD_DIR [NAME...]. A test passes when it builds and its run exits 0.
+set -uo pipefail
+build=$1
+shift
+list=dv/unit/tests.list
+jobs=${JOBS:-$(nproc)}
+mkdir -p "$build"
+
+run_one() {
+  local name=$1 flag=$2 flist=$3 top=$4 params=$5 args=$6 build=$7
+  local dir=$build/$name
+  local gparams=()
+  [ "$params" != "-" ] && IFS=, read -r -a gparams <<<"$params"
+  local plus=()
+  [ "$args" != "-" ] && IFS=, read -r -a plus <<<"$args"
+  mkdir -p "$dir"
+  if ! verilator --binary --assert --timing -Wno-fatal --x-assign unique --x-initial unique \
+      -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+      "$flag" "$flist" --top-module "$top" "${gparams[@]}" -Mdir "$dir/obj" -o sim \
+      >"$dir/build.log" 2>&1; then
+    echo "FAIL $name (build, see $dir/build.log)"
+    return 1
+  fi
+  if ! timeout 600 "$dir/obj/sim" +verilator+rand+reset+2 "${plus[@]}" >"$dir/run.log" 2>&1; then
+    echo "FAIL $name (run, see $dir/run.log)"
+    return 1
+  fi
+  echo "PASS $name"
+}
+export -f run_one
+
+grep -vE '^\s*(#|$)' "$list" | while read -r name flag flist top params args; do
+  if [ $# -gt 0 ] && [[ ! " $* " == *" $name "* ]]; then continue; fi
+  echo "$name $flag $flist $top $params $args"
+done | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" "$4" "$5" '"$build" \
+  | tee "$build/results.txt"
+
+passed=$(grep -c '^PASS' "$build/results.txt")
+failed=$(grep -c '^FAIL' "$build/results.txt")
+echo "unit: $passed passed, $failed failed"
+[ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]
