@@ -1,0 +1,766 @@
+// Back-end model: follows the committed trace, checks every correct-path micro-op, resolves
+// mispredictions after a random delay, injects replays, interrupts, faults and fences, and
+// commits blocks in FTQ order. Wrong-path micro-ops are recognised by the trace and dropped.
+module sq_tb_backend
+  import sq_pkg::*;
+  import sq_tb_pkg::*;
+#(
+    parameter int unsigned DecodeWidth = 8,
+    parameter int unsigned FetchBytes  = 32,
+    parameter int unsigned FtqEntries  = 48
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    output sq_vaddr_t boot_pc_o,
+
+    input logic [DecodeWidth-1:0] uop_valid_i,
+    input sq_uop_t [DecodeWidth-1:0] uop_i,
+    output logic uop_ready_o,
+
+    output logic redirect_valid_o,
+    output sq_be_redirect_t redirect_o,
+    output logic commit_valid_o,
+    output sq_ftq_idx_t commit_idx_o,
+
+    output sq_ftq_idx_t pc_rd_idx_o,
+    input  sq_vaddr_t   pc_rd_start_i,
+    input  sq_vaddr_t   pc_rd_next_i,
+
+    output logic fence_i_o,
+    output logic sfence_vma_o,
+    output sq_priv_e priv_o,
+    output sq_satp_mode_e satp_mode_o,
+    output sq_asid_t asid_o
+);
+
+  localparam int unsigned Indices = 1 << FtqIdxBits;
+  localparam u64_t PacketMask = u64_t'(FetchBytes - 1);
+
+  typedef struct {
+    sq_uop_t uop;
+    longint unsigned cycle;
+  } arrival_t;
+
+  // Checked correct-path micro-op of a block not yet committed
+  typedef struct {
+    int idx;
+    int offset;
+    int trace_index;
+    int count;
+    u64_t pc;
+    int len_hw;
+    sq_uop_class_e cls;
+    bit stub;
+  } record_t;
+
+  typedef struct {
+    bit valid;
+    int idx;
+    int unsigned generation;
+  } pc_read_t;
+
+  sq_tb_rng rng;
+  sq_ref_pkg::sq_ref_model ref_model;
+  sq_ref_pkg::sq_gshare_model gshare_model;
+
+  // Stream position and history
+  arrival_t inbound[$];
+  record_t records[$];
+  int expect_index;
+  int head;
+  int youngest;
+  bit must_advance;
+  int last_offset;
+  int inject_floor;
+  int stores_applied;
+  bit expect_stub;
+  u64_t resume_pc;
+
+  // FTQ start PCs known to the model
+  bit pc_known[Indices];
+  u64_t pc_start[Indices];
+  int unsigned pc_generation[Indices];
+  pc_read_t read_issued;
+  pc_read_t read_waiting;
+
+  // Redirect decided and not yet sampled
+  bit window;
+  bit scheduled;
+  longint unsigned scheduled_cycle;
+  sq_be_redirect_t scheduled_redirect;
+  bit scheduled_sfence;
+  bit fence_pending;
+  bit context_pending;
+  sq_asid_t next_asid;
+  sq_satp_mode_e next_mode;
+
+  // End of test
+  bit ended;
+  int end_idx;
+  bit done;
+
+  // Previous offer, for the stability check
+  logic [DecodeWidth-1:0] offered_valid_q;
+  sq_uop_t [DecodeWidth-1:0] offered_q;
+  logic offer_stalled_q;
+
+  // Statistics
+  longint unsigned cycle;
+  longint unsigned progress_cycle;
+  longint unsigned uop_transfers;
+  longint unsigned uops_checked;
+  longint unsigned uops_dropped;
+  longint unsigned insns_checked;
+  longint unsigned blocks_committed;
+  longint unsigned redirects_sent;
+  longint unsigned redirects_by_kind[4];
+  longint unsigned mispredicts_cond;
+  longint unsigned faults_handled;
+  longint unsigned interrupts;
+  longint unsigned fences;
+  longint unsigned sfences;
+  longint unsigned fused;
+  int penalties[$];
+  bit penalty_armed;
+  bit penalty_clean;
+  longint unsigned penalty_start;
+  longint unsigned delivery_start;
+  longint unsigned delivery_count;
+  bit delivery_started;
+  longint unsigned reset_cycle;
+
+  function automatic int age(int idx);
+    return int'(sq_ftq_age(FtqIdxBits'(idx), FtqIdxBits'(head), FtqEntries));
+  endfunction
+
+  function automatic int next_index(int idx);
+    return int'(sq_ftq_next(FtqIdxBits'(idx), FtqEntries));
+  endfunction
+
+  function automatic u64_t uop_pc(sq_uop_t uop);
+    u64_t base = pc_start[uop.ftq_idx] & ~PacketMask;
+    return base + u64_t'(longint'(2 * int'(uop.offset)));
+  endfunction
+
+  function automatic string describe(sq_uop_t uop);
+    return $sformatf(
+        "ftq %0d offset %0d cls %s insn %h len %0d imm %h exc %s",
+        uop.ftq_idx,
+        int'(uop.offset),
+        uop.cls.name(),
+        uop.insn,
+        uop.len_hw,
+        uop.imm,
+        uop.exc.name()
+    );
+  endfunction
+
+  function automatic void reset_model();
+    sq_tb_setup();
+    if (rng == null) rng = new(64'hbac0 + 64'(knobs.seed));
+    inbound.delete();
+    records.delete();
+    expect_index = 0;
+    head = 0;
+    youngest = 0;
+    must_advance = 0;
+    last_offset = -2;
+    inject_floor = 0;
+    stores_applied = 0;
+    expect_stub = 0;
+    foreach (pc_known[i]) begin
+      pc_known[i] = 0;
+      pc_generation[i]++;
+    end
+    read_issued.valid = 0;
+    read_waiting.valid = 0;
+    window = 0;
+    scheduled = 0;
+    scheduled_sfence = 0;
+    fence_pending = 0;
+    context_pending = 0;
+    ended = 0;
+    done = 0;
+    penalty_armed = 0;
+    delivery_started = 0;
+    delivery_count = 0;
+    uop_transfers = 0;
+    redirects_sent = 0;
+    blocks_committed = 0;
+    progress_cycle = cycle;
+    reset_cycle = cycle;
+    ref_model = new(FetchBytes == 16);
+    gshare_model = new(FetchBytes == 16);
+    pagemap.build(image, touched_pages, code_lines, memory, rng, knobs);
+  endfunction
+
+  // Decide a back-end redirect; arrivals are dropped until it is sampled
+  function automatic void decide(sq_redir_kind_e kind, int idx, int offset, bit taken, u64_t target,
+                                 int unsigned delay);
+    window = 1;
+    scheduled = 1;
+    scheduled_cycle = cycle + delay;
+    scheduled_redirect.kind = kind;
+    scheduled_redirect.ftq_idx = FtqIdxBits'(idx);
+    scheduled_redirect.offset = OffsetBits'(offset);
+    scheduled_redirect.taken = taken;
+    scheduled_redirect.target = sq_vaddr_t'(target);
+    youngest = idx;
+    inbound.delete();
+
+    // Mapping and context changes ride on redirects, so nothing fetched before them is delivered
+    if (rng.range(0, 99) < knobs.sfence_pct) begin
+      scheduled_sfence = 1;
+      if (pagemap.translate && touched_pages.size() > 0) begin
+        u64_t page = touched_pages[rng.range(0, touched_pages.size()-1)];
+        if ((page << 12) != StubPc) begin
+          if (rng.chance(500)) void'(pagemap.move_page(page << 12, memory));
+          else if (rng.chance(300)) pagemap.revoke(page << 12);
+        end
+      end
+    end
+    if (pagemap.translate && rng.range(0, 99) < knobs.ctx_pct) begin
+      context_pending = 1;
+      next_asid = sq_asid_t'(rng.range(0, 65535));
+      next_mode = satp_mode_o;
+      if (knobs.translate == 1 && rng.chance(300)) begin
+        next_mode = (satp_mode_o == SqSatpSv39) ? SqSatpSv48 : SqSatpSv39;
+      end
+    end
+  endfunction
+
+  function automatic void apply_stores_through(int last_index);
+    for (int t = stores_applied; t <= last_index; t++) begin
+      for (int s = 0; s < trace.insns[t].store_count; s++) begin
+        sq_tb_store_t store = trace.stores[trace.insns[t].first_store+s];
+        memory.write(pagemap.to_physical(store.addr), store.size, store.data);
+      end
+    end
+    if (last_index + 1 > stores_applied) stores_applied = last_index + 1;
+  endfunction
+
+  function automatic void commit_block(int idx);
+    if (knobs.verbose != 0) $display("SQ-TB cycle %0d: commit block %0d", cycle, idx);
+    if (idx != head) sq_tb_error($sformatf("model commit order broken at %0d", idx));
+    while (records.size() > 0 && records[0].idx == idx) begin
+      record_t record = records.pop_front();
+      if (inject_floor > 0) inject_floor--;
+      if (record.stub) continue;
+      apply_stores_through(record.trace_index + record.count - 1);
+      for (int t = record.trace_index; t < record.trace_index + record.count; t++) begin
+        ref_model.commit_insn(trace.insns[t].pc, trace.insns[t].insn, trace.insns[t].rvc,
+                              trace.successor(t));
+        gshare_model.commit_insn(trace.insns[t].pc, trace.insns[t].insn, trace.insns[t].rvc,
+                                 trace.successor(t));
+      end
+    end
+    pc_known[idx] = 0;
+    pc_generation[idx]++;
+    head = next_index(idx);
+    blocks_committed++;
+    progress_cycle = cycle;
+  endfunction
+
+  function automatic void redirect_sampled(sq_be_redirect_t redirect);
+    int k = int'(redirect.ftq_idx);
+    if (knobs.verbose != 0) begin
+      $display("SQ-TB cycle %0d: redirect %s block %0d offset %0d taken %0d target %h", cycle,
+               redirect.kind.name(), k, int'(redirect.offset), redirect.taken, redirect.target);
+    end
+    for (int i = 0; i < Indices; i++) begin
+      if (i < FtqEntries && age(i) > age(k)) begin
+        pc_known[i] = 0;
+        pc_generation[i]++;
+      end
+    end
+    window = 0;
+    must_advance = 1;
+    youngest = k;
+    redirects_sent++;
+    redirects_by_kind[int'(redirect.kind)]++;
+    if (redirect.kind == SqRedirMispredict) begin
+      penalty_armed = 1;
+      penalty_clean = 1;
+      penalty_start = cycle;
+    end
+  endfunction
+
+  function automatic bit fields_match(sq_uop_t uop, sq_tb_expect_t e);
+    bit ok = (uop.cls == e.cls) && (uop.insn == e.insn) && (uop.len_hw == e.len_hw) &&
+        (uop.exc == e.exc);
+    if (e.check_imm) ok = ok && (uop.imm == e.imm);
+    if (e.check_regs) begin
+      ok = ok && (uop.rd_valid == e.rd_valid) && (uop.rs1_valid == e.rs1_valid) &&
+          (uop.rs2_valid == e.rs2_valid) && (uop.rs3_valid == e.rs3_valid);
+      if (e.rd_valid) ok = ok && (uop.rd_fp == e.rd_fp);
+      if (e.rs1_valid) ok = ok && (uop.rs1_fp == e.rs1_fp);
+      if (e.rs2_valid) ok = ok && (uop.rs2_fp == e.rs2_fp);
+    end else if (e.rd_valid) begin
+      ok = ok && uop.rd_valid;
+    end
+    return ok;
+  endfunction
+
+  function automatic string describe_expect(sq_tb_expect_t e);
+    return $sformatf(
+        "cls %s insn %h len %0d imm %h exc %s rd %0d%0d rs1 %0d%0d rs2 %0d%0d rs3 %0d",
+        e.cls.name(),
+        e.insn,
+        e.len_hw,
+        e.imm,
+        e.exc.name(),
+        e.rd_valid,
+        e.rd_fp,
+        e.rs1_valid,
+        e.rs1_fp,
+        e.rs2_valid,
+        e.rs2_fp,
+        e.rs3_valid
+    );
+  endfunction
+
+  function automatic bit executable(u64_t pc, int len_hw);
+    return pagemap.fetch_outcome(pc, priv_o, satp_mode_o) == SqExcNone &&
+        pagemap.fetch_outcome(pc + u64_t'(2 * (len_hw - 1)), priv_o, satp_mode_o) == SqExcNone;
+  endfunction
+
+  // Resynchronise after a front-end error by replaying the offending micro-op
+  function automatic void resync(sq_uop_t uop, u64_t target);
+    if (age(int'(uop.ftq_idx)) >= FtqEntries) return;
+    decide(SqRedirReplay, int'(uop.ftq_idx), int'(uop.offset), 1'b0, target, 0);
+  endfunction
+
+  // The micro-op after a correct-path micro-op is not the trace successor
+  function automatic void wrong_successor(sq_uop_t uop, u64_t pc, u64_t expected_pc);
+    record_t previous;
+    if (uop.cls != SqUopException && !executable(pc, int'(uop.len_hw))) begin
+      sq_tb_error(
+          $sformatf(
+          "wrong-path micro-op at %h from a page without execute permission: %s", pc, describe(uop)
+          ));
+    end
+    if (must_advance || records.size() == 0 || records[$].stub) begin
+      sq_tb_error($sformatf(
+                  "micro-op at %h after a redirect, expected %h: %s", pc, expected_pc, describe(uop)
+                  ));
+      resync(uop, expected_pc);
+      return;
+    end
+    previous = records[$];
+    if (sq_tb_is_cfi(previous.cls)) begin
+      bit taken = expected_pc != previous.pc + u64_t'(2 * previous.len_hw);
+      if (previous.cls == SqUopBranch) mispredicts_cond++;
+      decide(SqRedirMispredict, previous.idx, previous.offset, taken, expected_pc, rng.range(
+             0, knobs.mispredict_delay));
+    end else begin
+      if (!sq_tb_serializes(previous.cls)) begin
+        sq_tb_error($sformatf(
+                    "%s at %h is not a CFI but was followed by %h, expected %h: %s",
+                    previous.cls.name(),
+                    previous.pc,
+                    pc,
+                    expected_pc,
+                    describe(
+                        uop
+                    )
+                    ));
+      end
+      decide(SqRedirRestart, previous.idx, previous.offset, 1'b0, expected_pc, rng.range(
+             0, knobs.mispredict_delay));
+      inject_floor = records.size();
+    end
+  endfunction
+
+  function automatic void accept_record(sq_uop_t uop, u64_t pc, int trace_index, int count,
+                                        bit stub, longint unsigned arrival_cycle);
+    record_t record;
+    if (knobs.verbose != 0)
+      $display("SQ-TB cycle %0d: checked %h %s", arrival_cycle, pc, describe(uop));
+    record.idx = int'(uop.ftq_idx);
+    record.offset = int'(uop.offset);
+    record.trace_index = trace_index;
+    record.count = count;
+    record.pc = pc;
+    record.len_hw = int'(uop.len_hw);
+    record.cls = uop.cls;
+    record.stub = stub;
+    records.push_back(record);
+    youngest = record.idx;
+    must_advance = 0;
+    last_offset = record.offset;
+    progress_cycle = cycle;
+    uops_checked++;
+    if (penalty_armed) begin
+      if (penalty_clean) penalties.push_back(int'(arrival_cycle - penalty_start));
+      penalty_armed = 0;
+    end
+    if (delivery_started && arrival_cycle < delivery_start + knobs.delivery_cycles)
+      delivery_count++;
+  endfunction
+
+  // Check one delivered micro-op against the trace
+  function automatic void check(arrival_t arrival);
+    sq_uop_t uop = arrival.uop;
+    int idx = int'(uop.ftq_idx);
+    u64_t pc = uop_pc(uop);
+    u64_t start = pc_start[idx];
+    u64_t expected_pc;
+    sq_tb_expect_t e;
+    int count;
+
+    // FTQ order
+    if (age(idx) >= FtqEntries) begin
+      sq_tb_error($sformatf(
+                  "micro-op from FTQ index %0d outside the allocated range (head %0d)", idx, head));
+    end else if (age(idx) < age(youngest)) begin
+      sq_tb_error($sformatf(
+                  "micro-op from block %0d after block %0d: %s", idx, youngest, describe(uop)));
+    end else if (age(idx) == age(youngest)) begin
+      if (must_advance) begin
+        sq_tb_error($sformatf(
+                    "block %0d delivered a micro-op after the redirect that ended it: %s",
+                    idx,
+                    describe(
+                        uop
+                    )
+                    ));
+      end else if (int'(uop.offset) <= last_offset) begin
+        sq_tb_error($sformatf(
+                    "offsets out of order in block %0d: %0d after %0d", idx, uop.offset, last_offset
+                    ));
+      end
+    end else if (age(idx) - age(youngest) > 2) begin
+      sq_tb_error($sformatf(
+                  "blocks %0d to %0d delivered nothing before block %0d", youngest + 1, idx - 1, idx
+                  ));
+    end
+    if (uop.offset == -1 && (start & PacketMask) != 0) begin
+      sq_tb_error($sformatf(
+                  "edge micro-op in block %0d that starts inside its packet at %h", idx, start));
+    end else if (uop.offset != -1 && pc < start) begin
+      sq_tb_error($sformatf("micro-op at %h before its block start %h", pc, start));
+    end
+
+    // Trap handler stub
+    if (expect_stub) begin
+      if (pc == StubPc && uop.cls == SqUopSystem && uop.insn == MretInsn) begin
+        accept_record(uop, pc, -1, 0, 1, arrival.cycle);
+        expect_stub = 0;
+        decide(SqRedirRestart, idx, int'(uop.offset), 1'b1, resume_pc, rng.range(
+               0, knobs.mispredict_delay));
+        inject_floor = records.size();
+      end else begin
+        sq_tb_error($sformatf(
+                    "expected the trap handler at %h, got %h: %s", StubPc, pc, describe(uop)));
+        resync(uop, StubPc);
+      end
+      return;
+    end
+
+    // End of program
+    expected_pc = (expect_index < trace.insns.size()) ? trace.insns[expect_index].pc : trace.end_pc;
+    if (pc != expected_pc) begin
+      wrong_successor(uop, pc, expected_pc);
+      return;
+    end
+    if (expect_index >= trace.insns.size()) begin
+      ended = 1;
+      end_idx = idx;
+      youngest = idx;
+      progress_cycle = cycle;
+      return;
+    end
+
+    // Fetch fault at the expected instruction
+    if (uop.cls == SqUopException && uop.exc != SqExcIllegal) begin
+      sq_exc_e first_half = pagemap.fetch_outcome(pc, priv_o, satp_mode_o);
+      sq_exc_e second_half = trace.insns[expect_index].rvc ? SqExcNone : pagemap.fetch_outcome(
+          pc + 2, priv_o, satp_mode_o
+      );
+      sq_exc_e expected_exc = (first_half != SqExcNone) ? first_half : second_half;
+      logic [31:0] expected_imm = (first_half == SqExcNone && second_half != SqExcNone) ? 2 : 0;
+      if (expected_exc == SqExcNone) begin
+        sq_tb_error($sformatf(
+                    "fetch fault at %h where the page is executable: %s", pc, describe(uop)));
+        resync(uop, pc);
+        return;
+      end
+      if (uop.exc != expected_exc || uop.imm != expected_imm) begin
+        sq_tb_error($sformatf(
+                    "fetch fault at %h: expected %s imm %0d, got %s",
+                    pc,
+                    expected_exc.name(),
+                    expected_imm,
+                    describe(
+                        uop
+                    )
+                    ));
+      end
+      faults_handled++;
+      progress_cycle = cycle;
+      pagemap.repair(pc + u64_t'(expected_imm));
+      expect_stub = 1;
+      resume_pc   = pc;
+      decide(SqRedirTrap, idx, int'(uop.offset), 1'b1, StubPc, rng.range(0, knobs.mispredict_delay
+             ));
+      scheduled_sfence = 1;
+      return;
+    end
+
+    // Ordinary or fused micro-op
+    count = 1;
+    if (uop.cls == SqUopFusedLi || uop.cls == SqUopFusedCall) begin
+      count = 2;
+      if (expect_index + 1 >= trace.insns.size() ||
+          trace.insns[expect_index+1].pc != pc + trace.length_bytes(
+              expect_index
+          ) || !sq_tb_fuse(
+              trace.insns[expect_index].insn,
+              trace.insns[expect_index].rvc,
+              trace.insns[expect_index+1].insn,
+              trace.insns[expect_index+1].rvc,
+              e
+          )) begin
+        sq_tb_error($sformatf(
+                    "fused micro-op at %h over a pair that does not fuse: %s", pc, describe(uop)));
+        e = sq_tb_expect(trace.insns[expect_index].insn, trace.insns[expect_index].rvc);
+        count = 1;
+      end else begin
+        fused++;
+      end
+    end else begin
+      e = sq_tb_expect(trace.insns[expect_index].insn, trace.insns[expect_index].rvc);
+    end
+    if (!fields_match(uop, e)) begin
+      sq_tb_error($sformatf(
+                  "micro-op at %h differs from the trace\n  expected %s\n  got      %s",
+                  pc,
+                  describe_expect(
+                      e
+                  ),
+                  describe(
+                      uop
+                  )
+                  ));
+    end
+    if (!executable(pc, int'(uop.len_hw))) begin
+      sq_tb_error($sformatf("micro-op at %h delivered from a page without execute permission", pc));
+    end
+    accept_record(uop, pc, expect_index, count, 0, arrival.cycle);
+    expect_index += count;
+    insns_checked += count;
+    if (knobs.delivery_after != 0 && !delivery_started && expect_index >= knobs.delivery_after)
+    begin
+      delivery_started = 1;
+      delivery_start   = arrival.cycle;
+    end
+
+    // fence.i: make the older stores visible, flush, and restart after it
+    if (e.cls == SqUopFenceI) begin
+      apply_stores_through(expect_index - 1);
+      fence_pending = 1;
+      fences++;
+      decide(SqRedirRestart, idx, int'(uop.offset), 1'b0, trace.successor(expect_index - 1),
+             1 + rng.range(0, knobs.mispredict_delay));
+      inject_floor = records.size();
+    end
+  endfunction
+
+  // Replay or interrupt naming a recent correct-path micro-op
+  function automatic void inject(bit trap);
+    int first = (records.size() > 8) ? records.size() - 8 : 0;
+    int pick;
+    record_t victim;
+    if (first < inject_floor) first = inject_floor;
+    if (first >= records.size()) return;
+    pick   = rng.range(first, records.size() - 1);
+    victim = records[pick];
+    if (victim.stub) return;
+    while (records.size() > pick) void'(records.pop_back());
+    expect_index = victim.trace_index;
+    if (trap) begin
+      expect_stub = 1;
+      resume_pc   = victim.pc;
+      interrupts++;
+      decide(SqRedirTrap, victim.idx, victim.offset, 1'b1, StubPc, 0);
+    end else begin
+      decide(SqRedirReplay, victim.idx, victim.offset, 1'b0, victim.pc, 0);
+    end
+  endfunction
+
+  function automatic void issue_read(int idx);
+    read_issued.valid = 1;
+    read_issued.idx = idx;
+    read_issued.generation = pc_generation[idx];
+  endfunction
+
+  function automatic bit read_in_flight(int idx);
+    return (read_issued.valid && read_issued.idx == idx) ||
+        (read_waiting.valid && read_waiting.idx == idx);
+  endfunction
+
+  initial begin
+    cycle = 0;
+    foreach (pc_generation[i]) pc_generation[i] = 0;
+    foreach (redirects_by_kind[i]) redirects_by_kind[i] = 0;
+    mispredicts_cond = 0;
+    faults_handled = 0;
+    interrupts = 0;
+    fences = 0;
+    sfences = 0;
+    fused = 0;
+    uops_dropped = 0;
+    insns_checked = 0;
+    uops_checked = 0;
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      uop_ready_o <= 1'b0;
+      redirect_valid_o <= 1'b0;
+      redirect_o <= '0;
+      commit_valid_o <= 1'b0;
+      commit_idx_o <= '0;
+      pc_rd_idx_o <= '0;
+      fence_i_o <= 1'b0;
+      sfence_vma_o <= 1'b0;
+      priv_o <= (knobs.translate != 0) ? SqPrivS : SqPrivM;
+      satp_mode_o <= (knobs.translate == 2) ? SqSatpSv48 :
+          (knobs.translate == 1) ? SqSatpSv39 : SqSatpBare;
+      asid_o <= sq_asid_t'(knobs.seed);
+      boot_pc_o <= sq_vaddr_t'(trace.entry_pc);
+      offered_valid_q <= '0;
+      offer_stalled_q <= 1'b0;
+      reset_model();
+    end else begin
+      cycle++;
+
+      if (penalty_armed && !uop_ready_o) penalty_clean = 0;
+
+      // Commit and PC read that this edge samples
+      if (commit_valid_o) commit_block(int'(commit_idx_o));
+      if (read_waiting.valid && read_waiting.generation == pc_generation[read_waiting.idx]) begin
+        pc_known[read_waiting.idx] = 1;
+        pc_start[read_waiting.idx] = u64_t'(pc_rd_start_i);
+      end
+      read_waiting = read_issued;
+      read_issued.valid = 0;
+
+      // Offer stability while the back end is not ready
+      if (offer_stalled_q) begin
+        for (int lane = 0; lane < DecodeWidth; lane++) begin
+          if (offered_valid_q[lane] && (!uop_valid_i[lane] || uop_i[lane] !== offered_q[lane])) begin
+            sq_tb_error($sformatf("micro-op lane %0d changed while the back end was not ready", lane
+                        ));
+          end
+        end
+      end
+      for (int lane = 1; lane < DecodeWidth; lane++) begin
+        if (uop_valid_i[lane] && !uop_valid_i[lane-1])
+          sq_tb_error($sformatf("micro-op valid lanes not packed: %b", uop_valid_i));
+      end
+      offer_stalled_q <= (|uop_valid_i) && !uop_ready_o && !redirect_valid_o;
+      offered_valid_q <= uop_valid_i;
+      offered_q <= uop_i;
+
+      // Transfers at this edge
+      if (uop_ready_o) begin
+        for (int lane = 0; lane < DecodeWidth; lane++) begin
+          if (uop_valid_i[lane]) begin
+            arrival_t arrival;
+            uop_transfers++;
+            if (window || ended) begin
+              uops_dropped++;
+            end else begin
+              arrival.uop   = uop_i[lane];
+              arrival.cycle = cycle;
+              inbound.push_back(arrival);
+            end
+          end
+        end
+      end
+
+      // Redirect that this edge samples
+      if (redirect_valid_o) redirect_sampled(redirect_o);
+
+      // Check what can be checked
+      while (inbound.size() > 0 && !window && !ended) begin
+        automatic int idx = int'(inbound[0].uop.ftq_idx);
+        if (!pc_known[idx]) begin
+          if (!read_in_flight(idx)) issue_read(idx);
+          break;
+        end
+        check(inbound.pop_front());
+      end
+      if (!read_issued.valid) begin
+        foreach (inbound[i]) begin
+          automatic int idx = int'(inbound[i].uop.ftq_idx);
+          if (!pc_known[idx] && !read_in_flight(idx)) begin
+            issue_read(idx);
+            break;
+          end
+        end
+      end
+
+      // Injected events
+      if (!window && !expect_stub && !ended && records.size() > 0) begin
+        if (knobs.replay_rate != 0 && rng.chance(knobs.replay_rate)) inject(0);
+        else if (knobs.trap_rate != 0 && rng.chance(knobs.trap_rate)) inject(1);
+      end
+
+      // Drive the next cycle
+      redirect_valid_o <= 1'b0;
+      fence_i_o <= 1'b0;
+      sfence_vma_o <= 1'b0;
+      if (fence_pending) begin
+        fence_i_o <= 1'b1;
+        fence_pending = 0;
+      end else if (scheduled && cycle >= scheduled_cycle) begin
+        redirect_valid_o <= 1'b1;
+        redirect_o <= scheduled_redirect;
+        scheduled = 0;
+        if (scheduled_sfence) begin
+          sfence_vma_o <= 1'b1;
+          sfences++;
+          scheduled_sfence = 0;
+        end
+        if (context_pending) begin
+          asid_o <= next_asid;
+          satp_mode_o <= next_mode;
+          context_pending = 0;
+        end
+      end
+
+      commit_valid_o <= 1'b0;
+      if (ended) begin
+        if (head != next_index(end_idx)) begin
+          commit_valid_o <= 1'b1;
+          commit_idx_o   <= FtqIdxBits'(head);
+        end else begin
+          done = 1;
+        end
+      end else if (age(head) < age(youngest) && rng.range(0, 99) < knobs.commit_pct) begin
+        commit_valid_o <= 1'b1;
+        commit_idx_o   <= FtqIdxBits'(head);
+      end
+
+      if (read_issued.valid) pc_rd_idx_o <= FtqIdxBits'(read_issued.idx);
+      uop_ready_o <= !ended && (rng.range(0, 99) < knobs.ready_pct);
+
+      if (!done && cycle - progress_cycle > knobs.watchdog) begin
+        $fatal(1, "SQ-TB: no progress for %0d cycles (trace position %0d of %0d, head %0d)",
+               knobs.watchdog, expect_index, trace.insns.size(), head);
+      end
+    end
+  end
+
+  // Nothing taken or offered in reset
+  always @(posedge clk_i) begin
+    if (!rst_ni && (|uop_valid_i)) sq_tb_error("micro-op valid during reset");
+  end
+
+  // Unused: the predicted next PC is not checked by the model
+  sq_vaddr_t unused_next_pc;
+  assign unused_next_pc = pc_rd_next_i;
+
+endmodule

@@ -1,0 +1,110 @@
+// Register port driver: one request at a time, response checked exactly one cycle later
+module sq_tb_regs
+  import sq_pkg::*;
+  import sq_tb_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    output logic reg_req_valid_o,
+    output sq_reg_req_t reg_req_o,
+    input logic reg_rsp_valid_i,
+    input sq_reg_rsp_t reg_rsp_i
+);
+
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegCtrl = 12'h008;
+  localparam logic [11:0] RegPerfCtrl = 12'h010;
+  localparam logic [11:0] RegBlocks = 12'h100;
+
+  logic response_due_q;
+
+  initial begin
+    reg_req_valid_o = 1'b0;
+    reg_req_o = '0;
+  end
+
+  // Issue one access; with at_edge set the caller is already at a rising edge
+  task automatic access (input bit write, input logic [11:0] addr, input logic [63:0] wdata,
+                         output logic [63:0] rdata, output bit error, input bit at_edge = 0);
+    if (!at_edge) @(posedge clk_i);
+    reg_req_valid_o <= 1'b1;
+    reg_req_o.write <= write;
+    reg_req_o.addr  <= addr;
+    reg_req_o.wdata <= wdata;
+    @(posedge clk_i);
+    reg_req_valid_o <= 1'b0;
+    @(posedge clk_i);
+    rdata = reg_rsp_i.rdata;
+    error = reg_rsp_i.error;
+  endtask
+
+  task automatic read(input logic [11:0] addr, output logic [63:0] rdata, output bit error);
+    access (1'b0, addr, '0, rdata, error);
+  endtask
+
+  task automatic write(input logic [11:0] addr, input logic [63:0] wdata, output bit error);
+    logic [63:0] unused_rdata;
+    access (1'b1, addr, wdata, unused_rdata, error);
+  endtask
+
+  task automatic expect_read(input logic [11:0] addr, input logic [63:0] value, input bit error);
+    logic [63:0] rdata;
+    bit got_error;
+    read(addr, rdata, got_error);
+    if (rdata !== value || got_error !== error) begin
+      sq_tb_error($sformatf(
+                  "register %h read %h error %0d, expected %h error %0d",
+                  addr,
+                  rdata,
+                  got_error,
+                  value,
+                  error
+                  ));
+    end
+  endtask
+
+  task automatic expect_write(input logic [11:0] addr, input logic [63:0] value, input bit error);
+    bit got_error;
+    write(addr, value, got_error);
+    if (got_error !== error) begin
+      sq_tb_error($sformatf("register %h write error %0d, expected %0d", addr, got_error, error));
+    end
+  endtask
+
+  function automatic logic [63:0] id_value(int unsigned fetch_bytes, int unsigned decode_width);
+    return {32'h5351_4946, 16'd1, 8'(fetch_bytes), 8'(decode_width)};
+  endfunction
+
+  // Checks of the register map after reset
+  task automatic check_map(int unsigned fetch_bytes, int unsigned decode_width);
+    expect_read(RegId, id_value(fetch_bytes, decode_width), 0);
+    expect_read(RegCtrl, 64'h7, 0);
+    expect_write(RegCtrl, 64'hff, 0);
+    expect_read(RegCtrl, 64'h7, 0);
+    expect_write(RegCtrl, 64'(knobs.ctrl & 7), 0);
+    expect_read(RegCtrl, 64'(knobs.ctrl & 7), 0);
+    expect_read(RegPerfCtrl, 64'h0, 0);
+    expect_read(12'h200, 64'h0, 1);
+    expect_read(12'h00c, 64'h0, 1);
+    expect_read(12'h158, 64'h0, 1);
+    expect_write(RegId, 64'h1, 1);
+    expect_write(RegBlocks, 64'h1, 1);
+    expect_read(RegId, id_value(fetch_bytes, decode_width), 0);
+  endtask
+
+  // Every request gets exactly one response, one cycle later
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      if (reg_rsp_valid_i) sq_tb_error("register response during reset");
+      response_due_q <= 1'b0;
+    end else begin
+      if (reg_rsp_valid_i !== response_due_q) begin
+        sq_tb_error($sformatf(
+                    "register response valid %b, expected %b", reg_rsp_valid_i, response_due_q));
+      end
+      response_due_q <= reg_req_valid_o;
+    end
+  end
+
+endmodule
