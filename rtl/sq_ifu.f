@@ -1,0 +1,25 @@
+sq_pkg.sv
+sq_sram_macro.sv
+sq_sram_sp.sv
+sq_pred_updq.sv
+sq_btb.sv
+sq_bim.sv
+sq_ubtb.sv
+sq_bpu_slot_sel.sv
+sq_bpu.sv
+sq_ftq.sv
+sq_itlb.sv
+sq_icache_mshr.sv
+sq_icache.sv
+sq_fetch.sv
+sq_rvc_expand.sv
+sq_predecode.sv
+sq_align.sv
+sq_pd_align.sv
+sq_decode_lane.sv
+sq_decode.sv
+sq_uopq.sv
+sq_regs.sv
+sq_ifu.sv
+sq_ifu_large.sv
+sq_ifu_small.sv
