@@ -205,10 +205,12 @@ module sq_fetch
       fetch_block_i.ftq_idx, redirect_i.valid, redirect_i.src, redirect_i.ftq_idx, ftq_head_i
   );
 
-  assign f2_valid_o = f1_offer && !f1_kill;
+  // The offer does not wait for the kill: pre-decode's redirect is built from this handshake and
+  // feeds the redirect arbiter, so gating it here would close a loop. F2 drops a killed block.
+  assign f2_valid_o = f1_offer;
   assign f2_block_o = f1_block_q;
   assign f2_exc_o = f1_state_q == F1Fault ? f1_exc_q : SqExcNone;
-  assign fault_leaves = f2_valid_o && f2_ready_i && f1_state_q == F1Fault;
+  assign fault_leaves = f2_valid_o && !f1_kill && f2_ready_i && f1_state_q == F1Fault;
 
   // Only the kill fields of a redirect matter here
   logic unused_redirect;
@@ -316,7 +318,7 @@ module sq_fetch
   // Assertions
   a_f2_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      f2_valid_o && !f2_ready_i && !fence_i_i |=> f2_valid_o || redirect_i.valid)
+      f2_valid_o && !f2_ready_i && !fence_i_i && !f1_kill |=> f2_valid_o || redirect_i.valid)
   else $error("%m: F2 offer withdrawn without a redirect");
 
   a_f2_stable :
