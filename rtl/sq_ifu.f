@@ -15,6 +15,7 @@ sq_fetch.sv
 sq_rvc_expand.sv
 sq_predecode.sv
 sq_align.sv
+sq_f2_reg.sv
 sq_pd_align.sv
 sq_decode_lane.sv
 sq_decode.sv

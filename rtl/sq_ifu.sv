@@ -94,6 +94,13 @@ module sq_ifu
   logic [FetchBits-1:0] f2_data;
   sq_exc_e f2_exc;
 
+  // F2 register to pre-decode
+  logic pd_valid;
+  logic pd_ready;
+  sq_fetch_block_t pd_block;
+  logic [FetchBits-1:0] pd_data;
+  sq_exc_e pd_exc;
+
   // Pre-decode results
   sq_pd_redirect_t pd_redirect;
   logic pd_summary_valid;
@@ -217,16 +224,35 @@ module sq_ifu
       .itlb_miss_o    (itlb_miss)
   );
 
+  sq_f2_reg #(
+      .Cfg(Cfg)
+  ) u_f2_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (f2_valid),
+      .in_block_i (f2_block),
+      .in_data_i  (f2_data),
+      .in_exc_i   (f2_exc),
+      .in_ready_o (f2_ready),
+      .redirect_i (redirect),
+      .ftq_head_i (ftq_head),
+      .out_valid_o(pd_valid),
+      .out_block_o(pd_block),
+      .out_data_o (pd_data),
+      .out_exc_o  (pd_exc),
+      .out_ready_i(pd_ready)
+  );
+
   sq_pd_align #(
       .Cfg(Cfg)
   ) u_pd_align (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .f2_valid_i        (f2_valid),
-      .f2_block_i        (f2_block),
-      .f2_data_i         (f2_data),
-      .f2_exc_i          (f2_exc),
-      .f2_ready_o        (f2_ready),
+      .f2_valid_i        (pd_valid),
+      .f2_block_i        (pd_block),
+      .f2_data_i         (pd_data),
+      .f2_exc_i          (pd_exc),
+      .f2_ready_o        (pd_ready),
       .redirect_i        (redirect),
       .ftq_head_i        (ftq_head),
       .pd_redirect_o     (pd_redirect),
