@@ -103,6 +103,8 @@ module sq_ifu
 
   // Pre-decode results
   sq_pd_redirect_t pd_redirect;
+  sq_pd_redirect_t pd_redirect_q;
+  logic pd_redirect_killed;
   logic pd_summary_valid;
   sq_ftq_idx_t pd_summary_idx;
   sq_pd_summary_t pd_summary;
@@ -135,7 +137,7 @@ module sq_ifu
       .boot_pc_i          (boot_pc_i),
       .be_redirect_valid_i(redirect_valid_i),
       .be_redirect_i      (redirect_i),
-      .pd_redirect_i      (pd_redirect),
+      .pd_redirect_i      (pd_redirect_q),
       .redirect_o         (redirect),
       .alloc_valid_o      (alloc_valid),
       .alloc_pc_o         (alloc_pc),
@@ -294,6 +296,27 @@ module sq_ifu
       .out_ready_i(uop_ready_i),
       .delivered_o(uops_delivered)
   );
+
+  // Pre-decode redirect register. Pre-decode settles late in F2, so its redirect goes to the
+  // arbiter one cycle later, while its block is in F3. A redirect of this cycle that squashes the
+  // block also drops its pending pre-decode redirect.
+  always_comb begin
+    sq_ftq_idx_t pd_age;
+    sq_ftq_idx_t redirect_age;
+    pd_age = sq_ftq_age(pd_redirect.ftq_idx, ftq_head, Cfg.FtqEntries);
+    redirect_age = sq_ftq_age(redirect.ftq_idx, ftq_head, Cfg.FtqEntries);
+    pd_redirect_killed = redirect.valid &&
+        ((pd_age > redirect_age) || (redirect.src == SqSrcOverride && pd_age == redirect_age));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pd_redirect_q <= '0;
+    end else begin
+      pd_redirect_q <= pd_redirect;
+      pd_redirect_q.valid <= pd_redirect.valid && !pd_redirect_killed;
+    end
+  end
 
   // Performance events
   always_comb begin
