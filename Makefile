@@ -30,3 +30,18 @@ synth: $(addprefix tool-synth-,$(BUILDS))
 # Unit tests (Verilator), one line per test in dv/unit/tests.list
 unit:
 	dv/run_unit.sh $(BUILD_DIR)/unit
+
+# Top-level tests, every row of dv/tests/list
+top:
+	dv/run_top.sh $(BUILD_DIR)/dv
+
+# Both, with one closing count
+test:
+	@status=0; \
+	dv/run_unit.sh $(BUILD_DIR)/unit || status=1; \
+	dv/run_top.sh $(BUILD_DIR)/dv || status=1; \
+	passed=$$(cat $(BUILD_DIR)/unit/results.txt $(BUILD_DIR)/dv/results.txt | grep -c '^PASS'); \
+	failed=$$(cat $(BUILD_DIR)/unit/results.txt $(BUILD_DIR)/dv/results.txt | grep -c '^FAIL'); \
+	echo "measured targets:"; cat $(BUILD_DIR)/dv/measures.txt; \
+	echo "$$passed passed, $$failed failed"; \
+	exit $$status

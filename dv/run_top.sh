@@ -1,0 +1,40 @@
+#!/usr/bin/env bash
+# Runs the top-level test list: builds both testbenches and every trace first, then the rows in
+# parallel. Usage: run_top.sh OUT_DIR [NAME...]. Closes with 'N passed, N failed'.
+set -uo pipefail
+out=$(realpath -m "$1")
+shift
+list=dv/tests/list
+jobs=${JOBS:-$(nproc)}
+mkdir -p "$out"
+
+rows=$(awk '!/^#/ && NF >= 4 { print $1, $2, $3 }' "$list")
+if [ $# -gt 0 ]; then
+  rows=$(grep -wE "^($(IFS='|'; echo "$*"))" <<<"$rows")
+fi
+[ -n "$rows" ] || { echo "top: no test selected"; exit 1; }
+
+# Shared products first, one at a time
+for build in $(awk '{ print $3 }' <<<"$rows" | sort -u); do
+  # A parallel C++ build can trip over its own precompiled header; one clean retry covers it
+  make --no-print-directory -f dv/dv.mk dv-sim BUILD="$build" DV_OUT="$out" \
+    >"$out/sim-$build.log" 2>&1 ||
+    { rm -rf "$out/sim-$build"; make --no-print-directory -f dv/dv.mk dv-sim BUILD="$build" DV_OUT="$out" \
+      >"$out/sim-$build.log" 2>&1; } ||
+    { tail -30 "$out/sim-$build.log"; echo "top: testbench build failed"; exit 1; }
+done
+for program in $(awk '{ print $2 }' <<<"$rows" | sort -u); do
+  make --no-print-directory -f dv/dv.mk "$out/progs/$program.trace" DV_OUT="$out" \
+    >"$out/trace-$program.log" 2>&1 || { tail -30 "$out/trace-$program.log"; echo "top: trace of $program failed"; exit 1; }
+done
+
+awk '{ print $1 }' <<<"$rows" | xargs -P "$jobs" -I{} sh -c \
+  "if timeout 900 make --no-print-directory -f dv/dv.mk run TEST={} DV_OUT='$out' >'$out/{}.log' 2>&1; \
+   then echo 'PASS {}'; else echo 'FAIL {}'; fi" | sort >"$out/results.txt"
+
+cat "$out/results.txt"
+grep -h '^MEASURE' "$out"/*.log 2>/dev/null | sort -u >"$out/measures.txt"
+passed=$(grep -c '^PASS' "$out/results.txt")
+failed=$(grep -c '^FAIL' "$out/results.txt")
+echo "top: $passed passed, $failed failed"
+[ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]
