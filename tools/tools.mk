@@ -42,3 +42,9 @@ tool-synth-%:
 .PHONY: tool-sim
 tool-sim:
 	$(POPPY) sim -f $(SIM_FILES) --top $(SIM_TOP) --seed $(SEED) $(SIM_ARGS)
+
+# The top-level list under the team simulator
+.PHONY: tool-top-sim
+tool-top-sim:
+	DV_OUT=$(BUILD_DIR)/dv RUN_TARGET="-f tools/sim.mk poppy-run" BUILD_SIM=0 \
+		dv/run_top.sh $(BUILD_DIR)/dv-team
