@@ -35,13 +35,15 @@ unit:
 top:
 	dv/run_top.sh $(BUILD_DIR)/dv
 
-# Both, with one closing count
+# Unit tests, then the top-level list under Verilator and under the team simulator, one count
 test:
 	@status=0; \
 	dv/run_unit.sh $(BUILD_DIR)/unit || status=1; \
 	dv/run_top.sh $(BUILD_DIR)/dv || status=1; \
-	passed=$$(cat $(BUILD_DIR)/unit/results.txt $(BUILD_DIR)/dv/results.txt | grep -c '^PASS'); \
-	failed=$$(cat $(BUILD_DIR)/unit/results.txt $(BUILD_DIR)/dv/results.txt | grep -c '^FAIL'); \
+	$(MAKE) --no-print-directory tool-top-sim || status=1; \
+	results="$(BUILD_DIR)/unit/results.txt $(BUILD_DIR)/dv/results.txt $(BUILD_DIR)/dv-team/results.txt"; \
+	passed=$$(cat $$results | grep -c '^PASS'); \
+	failed=$$(cat $$results | grep -c '^FAIL'); \
 	echo "measured targets:"; cat $(BUILD_DIR)/dv/measures.txt; \
 	echo "$$passed passed, $$failed failed"; \
 	exit $$status

@@ -1,12 +1,18 @@
 #!/usr/bin/env bash
 # Runs the top-level test list: builds both testbenches and every trace first, then the rows in
 # parallel. Usage: run_top.sh OUT_DIR [NAME...]. Closes with 'N passed, N failed'.
+# RUN_TARGET gives the make words that run one row (default: the Verilator testbench), and
+# BUILD_SIM=0 skips the Verilator build for a simulator that compiles as it runs. DV_OUT, when
+# set, holds the programs and traces that OUT_DIR would otherwise hold.
 set -uo pipefail
 out=$(realpath -m "$1")
 shift
 list=dv/tests/list
 jobs=${JOBS:-$(nproc)}
-mkdir -p "$out"
+run_target=${RUN_TARGET:-run}
+build_sim=${BUILD_SIM:-1}
+dvout=$(realpath -m "${DV_OUT:-$out}")
+mkdir -p "$out" "$dvout"
 
 rows=$(awk '!/^#/ && NF >= 4 { print $1, $2, $3 }' "$list")
 if [ $# -gt 0 ]; then
@@ -15,21 +21,21 @@ fi
 [ -n "$rows" ] || { echo "top: no test selected"; exit 1; }
 
 # Shared products first, one at a time
-for build in $(awk '{ print $3 }' <<<"$rows" | sort -u); do
+for build in $( ((build_sim)) && awk '{ print $3 }' <<<"$rows" | sort -u); do
   # A parallel C++ build can trip over its own precompiled header; one clean retry covers it
-  make --no-print-directory -f dv/dv.mk dv-sim BUILD="$build" DV_OUT="$out" \
+  make --no-print-directory -f dv/dv.mk dv-sim BUILD="$build" DV_OUT="$dvout" \
     >"$out/sim-$build.log" 2>&1 ||
-    { rm -rf "$out/sim-$build"; make --no-print-directory -f dv/dv.mk dv-sim BUILD="$build" DV_OUT="$out" \
+    { rm -rf "$dvout/sim-$build"; make --no-print-directory -f dv/dv.mk dv-sim BUILD="$build" DV_OUT="$dvout" \
       >"$out/sim-$build.log" 2>&1; } ||
     { tail -30 "$out/sim-$build.log"; echo "top: testbench build failed"; exit 1; }
 done
 for program in $(awk '{ print $2 }' <<<"$rows" | sort -u); do
-  make --no-print-directory -f dv/dv.mk "$out/progs/$program.trace" DV_OUT="$out" \
+  make --no-print-directory -f dv/dv.mk "$dvout/progs/$program.trace" DV_OUT="$dvout" \
     >"$out/trace-$program.log" 2>&1 || { tail -30 "$out/trace-$program.log"; echo "top: trace of $program failed"; exit 1; }
 done
 
 awk '{ print $1 }' <<<"$rows" | xargs -P "$jobs" -I{} sh -c \
-  "if timeout 900 make --no-print-directory -f dv/dv.mk run TEST={} DV_OUT='$out' >'$out/{}.log' 2>&1; \
+  "if timeout 900 make --no-print-directory -f dv/dv.mk $run_target TEST={} DV_OUT='$dvout' >'$out/{}.log' 2>&1; \
    then echo 'PASS {}'; else echo 'FAIL {}'; fi" | sort >"$out/results.txt"
 
 cat "$out/results.txt"

@@ -1,0 +1,164 @@
+Design review
+=============
+
+The architecture plan was reviewed before any RTL was written, by reviewers who had no part in it
+and who worked concrete cases through it. A second review of the plan against the requirements
+followed. Each row below is a case that held against the plan, the fix that the design carries,
+and the test or run that covers it. Unit tests are rows of ``dv/unit/tests.list`` and top-level
+tests rows of ``dv/tests/list``, all run by ``make test``.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 7 30 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - After a redirect the target block enters fetch with the micro-BTB's end. S2 then overrides
+       it while fetch holds it and reuses the FTQ indices of the younger blocks, so a wrong stream
+       is delivered and no redirect comes.
+     - high
+     - An override of a block that fetch holds flushes that block and everything younger from
+       every fetch stage and rewinds the fetch pointer to it. Micro-ops of a block are released
+       only after its S2 result (with the micro-op cache).
+     - FTQ unit test (overrides with rewind, about 450 a run); every top-level run checks the
+       stream while overrides occur (REDIR_OVERRIDE). No directed top-level test yet; the
+       micro-op cache path is not built.
+   * - R2
+     - A 32-bit instruction straddles two packets; the later block misses the micro-op cache or
+       follows a pre-decode redirect and decodes the second half as an instruction.
+     - high
+     - The pending first half is boundary state, handed on only when the next block starts at the
+       following packet base after a block that ran to its packet end, also across a pre-decode
+       redirect.
+     - top-level ``straddle``, ``straddle_small``, ``straddle_sv39``; pre-decode unit test
+       (pending-half cases, false hit before an edge instruction). The micro-op cache half of the
+       case waits for that unit.
+   * - R3
+     - A micro-op line filled under one prediction is hit under another and loses or adds
+       micro-ops.
+     - high
+     - Lines record start and end offsets; a hit delivers up to the current predicted end.
+     - not built yet (micro-op cache)
+   * - R4
+     - With the FTQ full, the PC port gives the oldest block as the youngest block's next PC, and
+       a taken back edge to it raises no redirect.
+     - high
+     - The PC port and the fetch request return the S0 PC as the youngest entry's next PC.
+     - FTQ unit test, directed case (full queue on a loop, commit stalled)
+   * - R5
+     - One line of eight micro-ops per cycle cannot reach 90 % delivery on compressed loops.
+     - high
+     - A block takes up to two lines read together, and the queue takes up to twice the decode
+       width.
+     - not built yet (micro-op cache); ``loop_rvc`` and ``loop_full`` report delivery from the
+       instruction cache today
+   * - R6
+     - A function called from two sites is overridden on every return.
+     - medium
+     - The return stack is updated in S0 from the micro-BTB and repaired at an override.
+     - not built yet (return stack); ``twosite`` runs the program today
+   * - R7
+     - A third CFI in a block is never in the BTB, which sets a floor of mispredictions.
+     - high
+     - BTB entries record the cut, and pre-decode cuts a block with a third CFI after the second.
+     - top-level ``threebr``, ``threebr_small``; pre-decode unit test (cut cases)
+   * - R8
+     - Updates never win the single port of a bank that prediction reads every cycle, and an
+       in-order queue drops many.
+     - high
+     - Banked arrays, a no-change filter, out-of-order issue across rows, a bank taken after
+       eight cycles of waiting, drops counted.
+     - BTB and bimodal unit tests (steal after eight cycles with exactly one refused read, drops
+       only at a full queue); UPDATE_DROP read in every top-level run
+   * - R9
+     - The flop budget and the 4,096-bit limit of flop arrays are exceeded.
+     - medium
+     - Rebalanced budget; every flop field of the FTQ is its own array.
+     - ``make synth`` (20.2 Kbit large, 11.6 Kbit small)
+   * - R10
+     - Micro-op cache lookups and fills both need the single port every cycle.
+     - medium
+     - Build mode after a miss; a one-line fill buffer.
+     - not built yet (micro-op cache)
+   * - R11
+     - fence.i while old bytes are in the pipeline, or a new miss merges with a refill that
+       fence.i discarded.
+     - high
+     - Nothing is filled or installed from fence.i to the next back-end redirect; a discarded
+       MSHR never matches; a clear beats a set.
+     - fetch unit test (fence.i with a refill in flight, fence.i on a last beat); top-level
+       ``smc``, ``smc_small``
+   * - R12
+     - A TLB response that crosses sfence.vma installs old permissions.
+     - high
+     - The outstanding request is marked stale, its response dropped and the request sent again.
+     - fetch unit test (walk delayed across sfence.vma that removes execute, and across an ASID
+       change); top-level ``sv39``, ``sv48_small``, ``straddle_sv39``
+   * - R13
+     - A next-line prefetch crosses into an untranslated page.
+     - high
+     - Prefetch stays within the page of the ITLB entry.
+     - not built yet (prefetch)
+   * - R14
+     - The 4-cycle micro-op cache budget has no slack.
+     - note
+     - The checkpoint read is addressed from the redirect port; no stage may be added.
+     - redirect penalty measured in every top-level run (instruction-cache path today)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 7 30 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S1
+     - A false BTB hit on a block served from the micro-op cache skips pre-decode and loses
+       instructions, and the FTQ keeps an old pre-decode summary.
+     - high
+     - Lines store the pre-decode summary; a hit writes it to the FTQ and applies the pre-decode
+       check before release (specification, later work).
+     - not built yet (micro-op cache)
+   * - S2
+     - An ITLB entry filled in machine mode or Bare mode hits a translated fetch, or the reverse.
+     - high
+     - Entries are tagged with the effective translation mode and machine mode, and hit only in
+       the same context.
+     - fetch unit test (directed machine-mode and Bare entries against translated fetches)
+   * - S3
+     - A micro-op line decoded without a pending first half hits when one is pending.
+     - high
+     - Lines record the pending state at their start, and a hit requires it to match
+       (specification, later work).
+     - not built yet (micro-op cache)
+   * - S4
+     - A micro-op fill in flight survives fence.i or an I-cache eviction and installs old code.
+     - high
+     - Invalidations and fence.i also cancel the fill buffer and blocks between the cache read and
+       the fill (specification, later work).
+     - not built yet (micro-op cache)
+   * - S5
+     - fence.i at the end of a block whose successor misses can deadlock, because a replay would
+       have to name an undelivered instruction; a trap after fence.i never ends the stop.
+     - high
+     - The Restart redirect keeps the named fence.i and restarts after it; any back-end redirect
+       ends the stop.
+     - top-level ``smc``, ``smc_small`` (fence.i ended by Restart); fetch unit test (any
+       back-end redirect ends the window)
+   * - S6
+     - An S2 override of the redirect target refetches it and breaks both redirect limits.
+     - medium
+     - Not fixed yet: the target block is fetched again, which adds 3 cycles.
+     - redirect penalty maximum of 9 cycles in top-level runs; listed as a known issue
