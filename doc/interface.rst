@@ -175,7 +175,48 @@ Micro-op fields (``sq_uop_t``):
 Two pairs are fused into one micro-op when they sit next to each other in one block and the second
 reads and writes the first's destination, which is not x0: ``lui rd`` with ``addi rd, rd`` gives
 ``FusedLi`` with ``imm`` equal to the full 32-bit value, and ``auipc rd`` with ``jalr rd, rd`` gives
-``FusedCall`` with ``imm`` equal to the byte offset of the target from the auipc.
+``FusedCall`` with ``imm`` equal to the byte offset of the target from the auipc. A pair whose
+combined value does not fit a signed 32-bit immediate (lui or auipc of 0x80000 with a negative low
+part) is not fused, because the micro-op's immediate could not hold it. Micro-op classes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - instructions
+     - micro-op class
+   * - lui, auipc, register-immediate and register-register integer operations without M
+     - Alu
+   * - mul, mulh, mulhsu, mulhu, mulw
+     - Mul
+   * - div, divu, rem, remu and their word forms
+     - Div
+   * - conditional branches; jal; jalr
+     - Branch; Jal; Jalr
+   * - integer loads; integer stores
+     - Load; Store
+   * - lr, sc and every amo, word and doubleword
+     - Amo
+   * - fence; fence.i
+     - Fence; FenceI
+   * - csrrw, csrrs, csrrc and their immediate forms
+     - Csr
+   * - ecall, ebreak, sret, mret, wfi, sfence.vma
+     - System
+   * - flw, fld; fsw, fsd
+     - FpLoad; FpStore
+   * - fmadd, fmsub, fnmsub, fnmadd
+     - FpFma
+   * - every other F and D instruction
+     - Fp
+   * - fused lui and addi; fused auipc and jalr
+     - FusedLi; FusedCall
+   * - illegal instruction, fetch fault
+     - Exception
+
+The immediate is 0 for fence, fence.i, system, atomic and floating-point instructions, and fence
+and fence.i set no register valid bits.
+
 
 Redirect port
 -------------

@@ -147,7 +147,11 @@ slot is used only when its offset is at or after the start halfword. The micro-B
 whenever the final prediction differs from its own, and its counters from commit updates. A S0 PC
 that misses the micro-BTB predicts fall-through to the next packet.
 
-The main BTB is set associative with partial tags and holds one block entry per way. In S2 a BTB
+The main BTB is set associative with partial tags and holds one block entry per way. The partial
+tag folds the packet address above the set index and carries the block's start halfword in its top
+bits, so that blocks starting at different halfwords of one packet have entries of their own and a
+block entered mid-packet never overwrites the branches of the block before it. The micro-BTB tags
+its entries the same way. A hit needs a matching tag and at least one valid slot. In S2 a BTB
 hit gives up to two branches. Conditional branches take their direction from the bimodal P bit at
 their slot offset. Jumps, calls, returns and indirect jumps are taken with the stored target until
 the return stack and the indirect predictor exist. A false hit is repaired at pre-decode.
@@ -232,8 +236,9 @@ Fetch pipeline
    * - F1
      - Physical tag compare and way select. A miss goes to an MSHR and the block waits.
    * - F2
-     - Pre-decode: start bit per halfword, edge instructions, CFI scan, target adders, check against
-       the prediction. Writes the pre-decode summary to the FTQ and may redirect.
+     - A register holds F1's block and packet. Pre-decode: start bit per halfword, edge
+       instructions, CFI scan, target adders, check against the prediction. Writes the pre-decode
+       summary to the FTQ. A mismatch is registered and becomes a redirect in the next cycle.
    * - F3
      - Alignment of up to decode-width instructions per cycle and RVC expansion. A block with more
        instructions takes further cycles.
@@ -256,7 +261,10 @@ misses, each with its own AXI ID. A second miss to a line in an MSHR waits on it
 written into the data array as they arrive, into a pseudo-random victim way, and the line becomes
 valid after its last beat. A refill write blocks a fetch read of the same macro for one cycle.
 
-Pre-decode checks each block against its prediction and redirects in the cycle the block leaves F2:
+Pre-decode checks each block against its prediction when the block leaves F2. The redirect is
+registered and reaches the arbiter in the next cycle, while the block is in F3, because pre-decode
+settles too late in the cycle to feed the arbiter and every stage behind it. A redirect in the
+cycle of the mismatch that squashes the block also drops its pending pre-decode redirect.
 
 .. list-table::
    :header-rows: 1
@@ -275,9 +283,9 @@ Pre-decode checks each block against its prediction and redirects in the cycle t
 
 Returns and indirect jumps are not checked at pre-decode until the return stack exists.
 
-The decoder covers RV64I, M, A, F, D, Zicsr and Zifencei with the compressed forms. Fusion joins
-lui and addi, and auipc and jalr, in adjacent lanes of one block when the second instruction reads
-and writes the first one's destination and that destination is not x0.
+The decoder covers RV64I, M, A, F, D, Zicsr and Zifencei with the compressed forms, and fuses
+lui and addi, and auipc and jalr, in adjacent lanes of one block. The micro-op classes and the
+fusion rules are given in the interface document.
 
 The micro-op queue is a flop FIFO with a head row that drives the port. A write into an empty queue
 lands in the head row. The back end takes every offered micro-op when it asserts ready.
@@ -299,13 +307,15 @@ than anything in the fetch pipeline, so it always wins.
      - every block younger than ``k``; in F3, F4 and the queue also the instructions of ``k`` after
        the named offset (Mispredict, Restart) or from it on (Replay, Trap)
    * - pre-decode
-     - every block younger than ``k`` in S0 to S2, F0 and F1; block ``k`` continues with its new end
+     - every block younger than ``k`` in S0 to S2, F0, F1 and F2; block ``k`` continues in F3 with
+       its new end
    * - override
      - block ``k`` and everything younger, in S0, S1 and every fetch stage
 
 Redirect penalties are counted from the clock edge that samples a back-end redirect to the edge
 that transfers the first correct micro-op, with the back end ready. The target is in S0 and F0 in
-cycle 1, F1 in cycle 2, F2 in 3, F3 in 4, F4 in 5, and the micro-op is on the port in cycle 6. The
+cycle 1, F1 in cycle 2, F2 in 3, F3 in 4, F4 in 5, and the micro-op is on the port in cycle 6.
+A pre-decode redirect costs one cycle more than its stage suggests, because it is registered. The
 limit for an instruction-cache hit is 8 cycles. A target whose micro-BTB prediction is overridden
 at S2 loses its fetch and is fetched again, which adds 3 cycles.
 
@@ -328,7 +338,10 @@ across it, or across a change of privilege, translation mode or ASID, is sent ag
 Reset
 -----
 
-Reset clears every control flop and starts the predictor sweeps. While reset is asserted no port
+Reset clears every control flop and starts the predictor sweeps. The S0 PC takes ``boot_pc_i`` at
+the clock edges during reset, so the clock must run for at least one cycle while reset is asserted.
+The boot block is allocated in the first cycle after reset. F0, the F2 register and the micro-op
+queue accept their first transfer one cycle later, and the FTQ holds the block meanwhile. While reset is asserted no port
 takes or offers a transfer. The SRAM contents are not reset and are never read before they are
 written or swept. The block has one reset domain, so a reset always resets every unit together
 with the outside devices.
