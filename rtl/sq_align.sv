@@ -176,7 +176,7 @@ module sq_align
 
   // Fields not needed here
   logic unused_redirect;
-  assign unused_redirect = ^{redirect_i.taken, redirect_i.target};
+  assign unused_redirect = ^{redirect_i.taken, redirect_i.target, redirect_i.keep};
 
   // Assertions
   a_lanes_packed :

@@ -49,7 +49,7 @@ module sq_decode
 
   // The redirect's outcome only matters to the FTQ and BPU
   logic unused_redirect;
-  assign unused_redirect = ^{redirect_i.taken, redirect_i.target};
+  assign unused_redirect = ^{redirect_i.taken, redirect_i.target, redirect_i.keep};
 
   function automatic logic kill_inst(input sq_ftq_idx_t ftq_idx, input sq_offset_t offset);
     logic [FtqIdxBits-1:0] age;

@@ -1,7 +1,9 @@
 // F1 to F2 pipeline register.
 // It holds the block and packet that F1 selected, so that the SRAM read, tag compare and way
 // select of F1 stay apart from pre-decode and the redirect arbiter. A block that a redirect kills
-// is dropped here, on the way in or while it waits.
+// is dropped here, on the way in or while it waits. When S2 finishes the block that sits here, the
+// block takes S2's prediction at once, and an override of it keeps the block instead of fetching
+// it again.
 module sq_f2_reg
   import sq_pkg::*;
 #(
@@ -18,9 +20,12 @@ module sq_f2_reg
     input  sq_exc_e                         in_exc_i,
     output logic                            in_ready_o,
 
-    // Redirect broadcast and FTQ order
+    // Redirect broadcast, FTQ order and the S2 result
     input sq_redirect_t redirect_i,
     input sq_ftq_idx_t  ftq_head_i,
+    input logic         s2_valid_i,
+    input sq_ftq_idx_t  s2_idx_i,
+    input sq_pred_t     s2_pred_i,
 
     // To pre-decode
     output logic                            out_valid_o,
@@ -38,6 +43,9 @@ module sq_f2_reg
   logic take;
   logic in_killed;
   logic held_killed;
+  logic adopt;
+  logic adopt_target;
+  sq_fetch_block_t block_final;
 
   // Younger than the named block, or the named block itself on an override
   function automatic logic killed_by(input sq_ftq_idx_t idx);
@@ -45,8 +53,9 @@ module sq_f2_reg
     sq_ftq_idx_t redirect_age;
     age = sq_ftq_age(idx, ftq_head_i, Cfg.FtqEntries);
     redirect_age = sq_ftq_age(redirect_i.ftq_idx, ftq_head_i, Cfg.FtqEntries);
-    return redirect_i.valid && ((age > redirect_age) ||
-                                (redirect_i.src == SqSrcOverride && age == redirect_age));
+    return redirect_i.valid &&
+        ((age > redirect_age) ||
+         (redirect_i.src == SqSrcOverride && age == redirect_age && !redirect_i.keep));
   endfunction
 
   assign in_ready_o = live_q && (!valid_q || out_ready_i);
@@ -65,23 +74,35 @@ module sq_f2_reg
     end
   end
 
+  // S2 result for the held block
+  assign adopt = valid_q && s2_valid_i && (s2_idx_i == block_q.ftq_idx);
+  assign adopt_target = valid_q && redirect_i.valid && redirect_i.keep &&
+      (redirect_i.ftq_idx == block_q.ftq_idx);
+
+  always_comb begin
+    block_final = block_q;
+    if (adopt) block_final.pred = s2_pred_i;
+    if (adopt_target) block_final.next_pc = redirect_i.target;
+  end
+
   always_ff @(posedge clk_i) begin
     if (take) begin
       block_q <= in_block_i;
       data_q  <= in_data_i;
       exc_q   <= in_exc_i;
+    end else begin
+      block_q <= block_final;
     end
   end
 
   assign out_valid_o = valid_q;
-  assign out_block_o = block_q;
+  assign out_block_o = block_final;
   assign out_data_o  = data_q;
   assign out_exc_o   = exc_q;
 
   // Only the kill fields of a redirect matter here
   logic unused_redirect;
-  assign unused_redirect = ^{redirect_i.kind, redirect_i.offset, redirect_i.taken,
-                             redirect_i.target};
+  assign unused_redirect = ^{redirect_i.kind, redirect_i.offset, redirect_i.taken};
 
   a_handshake_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({valid_q, in_ready_o}))
@@ -89,10 +110,16 @@ module sq_f2_reg
 
   a_hold_while_stalled :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q && !out_ready_i && !held_killed |=> valid_q && $stable(
-      block_q
+      valid_q && !out_ready_i && !held_killed |=>
+      valid_q && $stable(
+      {block_q.ftq_idx, block_q.start_pc, data_q}
   ))
-  else $error("sq_f2_reg: block lost or changed while stalled");
+  else $error("sq_f2_reg: block lost or replaced while stalled");
+
+  a_keep_names_held_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      redirect_i.valid && redirect_i.keep |-> adopt_target && adopt)
+  else $error("sq_f2_reg: a kept override does not name the block in F2");
 
   a_no_ready_in_reset :
   assert property (@(posedge clk_i) !live_q |-> !in_ready_o)

@@ -215,7 +215,7 @@ module sq_fetch
   // Only the kill fields of a redirect matter here
   logic unused_redirect;
   assign unused_redirect = ^{
-      redirect_i.kind, redirect_i.offset, redirect_i.taken, redirect_i.target
+      redirect_i.kind, redirect_i.offset, redirect_i.taken, redirect_i.target, redirect_i.keep
   };
 
   // Array read: the new block, or the block that stays in F1

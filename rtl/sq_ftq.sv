@@ -432,7 +432,7 @@ module sq_ftq
     bpu_d = bpu_after;
     if (redirect_i.valid) begin
       bpu_d = redirect_following;
-      if (redirect_i.src == SqSrcOverride) begin
+      if (redirect_i.src == SqSrcOverride && !redirect_i.keep) begin
         // Refetch the overridden block if fetch has taken it, this cycle included
         if (ptr_dist(ifu_after, head_q) > ptr_dist(redirect_ptr, head_q)) ifu_d = redirect_ptr;
       end else begin

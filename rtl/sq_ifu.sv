@@ -66,6 +66,7 @@ module sq_ifu
   localparam int unsigned FetchBits = Cfg.FetchBytes * 8;
 
   // Redirect broadcast and FTQ order
+  sq_redirect_t redirect_arb;
   sq_redirect_t redirect;
   sq_ftq_idx_t ftq_head;
 
@@ -138,7 +139,7 @@ module sq_ifu
       .be_redirect_valid_i(redirect_valid_i),
       .be_redirect_i      (redirect_i),
       .pd_redirect_i      (pd_redirect_q),
-      .redirect_o         (redirect),
+      .redirect_o         (redirect_arb),
       .alloc_valid_o      (alloc_valid),
       .alloc_pc_o         (alloc_pc),
       .alloc_next_pc_o    (alloc_next_pc),
@@ -238,6 +239,9 @@ module sq_ifu
       .in_ready_o (f2_ready),
       .redirect_i (redirect),
       .ftq_head_i (ftq_head),
+      .s2_valid_i (s2_valid),
+      .s2_idx_i   (s2_idx),
+      .s2_pred_i  (s2_pred),
       .out_valid_o(pd_valid),
       .out_block_o(pd_block),
       .out_data_o (pd_data),
@@ -297,6 +301,14 @@ module sq_ifu
       .delivered_o(uops_delivered)
   );
 
+  // An override of the block that sits in the F2 register keeps it there with the final
+  // prediction; every other override fetches its block again.
+  always_comb begin
+    redirect = redirect_arb;
+    redirect.keep = redirect_arb.valid && (redirect_arb.src == SqSrcOverride) && pd_valid &&
+        (pd_block.ftq_idx == redirect_arb.ftq_idx);
+  end
+
   // Pre-decode redirect register. Pre-decode settles late in F2, so its redirect goes to the
   // arbiter one cycle later, while its block is in F3. A redirect of this cycle that squashes the
   // block also drops its pending pre-decode redirect.
@@ -306,7 +318,8 @@ module sq_ifu
     pd_age = sq_ftq_age(pd_redirect.ftq_idx, ftq_head, Cfg.FtqEntries);
     redirect_age = sq_ftq_age(redirect.ftq_idx, ftq_head, Cfg.FtqEntries);
     pd_redirect_killed = redirect.valid &&
-        ((pd_age > redirect_age) || (redirect.src == SqSrcOverride && pd_age == redirect_age));
+        ((pd_age > redirect_age) ||
+         (redirect.src == SqSrcOverride && pd_age == redirect_age && !redirect.keep));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

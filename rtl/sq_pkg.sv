@@ -202,7 +202,8 @@ package sq_pkg;
     sq_pred_t pred;
   } sq_fetch_block_t;
 
-  // Redirect as the arbiter broadcasts it to the FTQ and fetch pipeline
+  // Redirect as the arbiter broadcasts it to the FTQ and fetch pipeline. On an override, keep
+  // says that the named block is in F2 and goes on there with the final prediction.
   typedef struct packed {
     logic valid;
     sq_redir_src_e src;
@@ -211,6 +212,7 @@ package sq_pkg;
     sq_offset_t offset;
     logic taken;
     sq_vaddr_t target;
+    logic keep;
   } sq_redirect_t;
 
   // Pre-decode summary of a block

@@ -410,7 +410,8 @@ module sq_predecode
     f2_age = sq_ftq_age(f2_block_i.ftq_idx, ftq_head_i, Cfg.FtqEntries);
     redirect_age = sq_ftq_age(redirect_i.ftq_idx, ftq_head_i, Cfg.FtqEntries);
     f2_killed = redirect_i.valid &&
-        ((f2_age > redirect_age) || (redirect_i.src == SqSrcOverride && f2_age == redirect_age));
+        ((f2_age > redirect_age) ||
+         (redirect_i.src == SqSrcOverride && f2_age == redirect_age && !redirect_i.keep));
   end
 
   assign f2_leaves = f2_valid_i && f2_ready_i;
@@ -489,7 +490,7 @@ module sq_predecode
     if (redirect_i.valid) begin
       unique case (redirect_i.src)
         SqSrcPredecode: ;
-        SqSrcOverride: if (redirect_age <= owner_age) pend_valid_d = 1'b0;
+        SqSrcOverride: if (!redirect_i.keep && redirect_age <= owner_age) pend_valid_d = 1'b0;
         default: pend_valid_d = 1'b0;
       endcase
     end

@@ -62,7 +62,7 @@ module sq_uopq
 
   // The redirect's outcome only matters to the FTQ and BPU
   logic unused_redirect;
-  assign unused_redirect = ^{redirect_i.taken, redirect_i.target};
+  assign unused_redirect = ^{redirect_i.taken, redirect_i.target, redirect_i.keep};
 
   function automatic logic kill_uop(input sq_ftq_idx_t ftq_idx, input sq_offset_t offset);
     logic [FtqIdxBits-1:0] age;
