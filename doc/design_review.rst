@@ -24,9 +24,10 @@ First review
        it while fetch holds it and reuses the FTQ indices of the younger blocks, so a wrong stream
        is delivered and no redirect comes.
      - high
-     - An override of a block that fetch holds flushes that block and everything younger from
-       every fetch stage and rewinds the fetch pointer to it. Micro-ops of a block are released
-       only after its S2 result (with the micro-op cache).
+     - An override of a block that fetch holds flushes everything younger from every fetch stage.
+       The block itself takes the final prediction if it sits in the F2 register, and is flushed
+       and fetched again from F0 or F1 otherwise. Micro-ops of a block are released only after its
+       S2 result (with the micro-op cache).
      - FTQ unit test (overrides with rewind, about 450 a run); every top-level run checks the
        stream while overrides occur (REDIR_OVERRIDE). No directed top-level test yet; the
        micro-op cache path is not built.
@@ -160,5 +161,8 @@ Second review
    * - S6
      - An S2 override of the redirect target refetches it and breaks both redirect limits.
      - medium
-     - Not fixed yet: the target block is fetched again, which adds 3 cycles.
-     - redirect penalty maximum of 9 cycles in top-level runs; listed as a known issue
+     - A block that S2 finishes while it sits in the F2 register takes the final prediction there,
+       and an override keeps it instead of fetching it again. The micro-op cache half of the case
+       waits for that unit.
+     - redirect penalty in every top-level run: median 6 and maximum 7 cycles on ``penalty`` and
+       ``penalty_small``

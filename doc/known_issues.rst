@@ -24,9 +24,6 @@ Targets
   drops updates at full queues.
 - Conditional MPKI is not at most 0.7 times gshare's. With the bimodal predictor alone this cannot
   be met (``recurse`` 60.0 against gshare's 2.8); TAGE is the planned fix.
-- The redirect penalty on an instruction-cache hit is 6 cycles in the median but reaches 9 when the
-  target block is overridden at S2 and fetched again (second review, case S6), against a limit of
-  8 (``make test``, redirect penalty lines).
 - Delivery from the micro-op cache and the 4-cycle micro-op cache redirect penalty cannot be
   measured until that cache exists. From the instruction cache, ``loop_rvc`` reaches 98.4 % of the
   decode width and ``loop_full`` 48.5 % (``make test``).

@@ -310,14 +310,20 @@ than anything in the fetch pipeline, so it always wins.
      - every block younger than ``k`` in S0 to S2, F0, F1 and F2; block ``k`` continues in F3 with
        its new end
    * - override
-     - block ``k`` and everything younger, in S0, S1 and every fetch stage
+     - block ``k`` and everything younger, in S0, S1 and every fetch stage, except that a block
+       ``k`` in the F2 register stays there with the final prediction
 
 Redirect penalties are counted from the clock edge that samples a back-end redirect to the edge
 that transfers the first correct micro-op, with the back end ready. The target is in S0 and F0 in
 cycle 1, F1 in cycle 2, F2 in 3, F3 in 4, F4 in 5, and the micro-op is on the port in cycle 6.
-A pre-decode redirect costs one cycle more than its stage suggests, because it is registered. The
-limit for an instruction-cache hit is 8 cycles. A target whose micro-BTB prediction is overridden
-at S2 loses its fetch and is fetched again, which adds 3 cycles.
+A pre-decode redirect costs one cycle more than its stage suggests, because it is registered.
+
+When S2 finishes a block that sits in the F2 register, the block takes S2's prediction there. If
+S2 overrides it, the override keeps the block (the broadcast's ``keep`` bit), squashes only the
+younger blocks, and the FTQ's fetch pointer moves past it. This happens to every redirect target
+that enters fetch through the empty-queue bypass, so an override of the target costs no refetch. An
+override of a block still in F0 or F1 fetches it again. The
+limit for an instruction-cache hit is 8 cycles.
 
 Exceptions and fences
 ---------------------
