@@ -12,14 +12,17 @@ ASSERTION = re.compile(
     r"\b(assert|assume|cover|property|endproperty|sequence|disable\s+iff)\b|\$error|\$fatal|"
     r"\$display|\|->|\|=>|##")
 RESET_TEST = re.compile(r"\bif\s*\(\s*!\s*rst_ni\s*\)")
-CONTROL = re.compile(
-    r"\b(if|case|unique|priority)\b|valid|ready|state|enable|flush|kill|squash|redirect|stall|"
-    r"full|empty|count|ptr|pointer|head|tail|busy|drop|hit|miss|pending|fire|grant|req|ack|"
-    r"sweep|wait|age|stale|halt|commit|alloc|sel\b|_en\b|_q\b.*<=\s*'0")
+# Control logic: conditions, loops, and assignments to handshake, state, pointer or select signals
+CONTROL_FLOW = re.compile(r"\b(if|else|case|unique|priority|for)\b")
+CONTROL_NAME = re.compile(
+    r"valid|ready|state|enable|_en\b|_we\b|flush|kill|squash|stall|full|empty|count|ptr|pointer|"
+    r"head|tail|busy|drop|hit|miss|pending|fire|grant|req|ack|sweep|wait|stale|halt|commit|alloc|"
+    r"sel|run|live|active|hold|take|fits|read|write|issue|remove|keep|done|first|last|offer|accept")
+TARGET = re.compile(r"^\s*(?:assign\s+)?([A-Za-z_][\w.]*(?:\[[^\]]*\])*)\s*(?:<=|=(?!=))")
 
 SIZED_DECIMAL = re.compile(r"(\d+)'d(\d+)")
 PLAIN_INTEGER = re.compile(r"(?<![\w'\[:.$])(\d+)(?![\w'\]:.])")
-TERM = r"!?[A-Za-z_][\w.]*(?:\[[^\]]*\])?"
+TERM = r"!?[A-Za-z_][\w.]*(?:\[[^\]]*\])?(?=\s*(?:&&|\|\||\)|;|$))"
 RESET_CONSTANT = {"'0": "'1", "'1": "'0", "1'b0": "1'b1", "1'b1": "1'b0"}
 
 
@@ -64,8 +67,10 @@ def constant_off_by_one(line):
     code = code_part(line)
     match = SIZED_DECIMAL.search(code)
     if match:
-        value = str(int(match.group(2)) + 1)
-        return line[:match.start(2)] + value + line[match.end(2):]
+        # Step down at the top of the range, so that the constant still fits its width
+        width, value = int(match.group(1)), int(match.group(2))
+        value = value + 1 if value + 1 < (1 << width) else value - 1
+        return line[:match.start(2)] + str(value) + line[match.end(2):]
     assignment = re.search(r"(<=|(?<![=!<>])=(?!=))", code)
     if not assignment:
         return None
@@ -127,6 +132,14 @@ OPERATORS = {
 }
 
 
+def is_control(code):
+    """Control flow, or an assignment whose target is a control signal (by its name)."""
+    if CONTROL_FLOW.search(code):
+        return True
+    target = TARGET.match(code)
+    return bool(CONTROL_NAME.search(target.group(1) if target else code))
+
+
 def operators_for(line):
     if SKIP.match(line) or ASSERTION.search(line) or RESET_TEST.search(line) or "\t" in line:
         return []
@@ -138,9 +151,27 @@ def candidates(paths):
     for path in paths:
         in_property = False
         in_assertion = False
+        simulation_depth = 0
+        in_type = False
         with open(path, encoding="utf-8") as source:
             for number, raw in enumerate(source, start=1):
                 line = raw.rstrip("\n")
+
+                # Simulation-only code between `ifndef SYNTHESIS and its `endif
+                if simulation_depth or re.match(r"\s*`ifndef\s+SYNTHESIS\b", line):
+                    if re.match(r"\s*`if", line):
+                        simulation_depth += 1
+                    elif re.match(r"\s*`endif\b", line):
+                        simulation_depth -= 1
+                    continue
+
+                # Members of enum and struct types over several lines
+                if in_type:
+                    in_type = "}" not in code_part(line)
+                    continue
+                if re.search(r"\b(enum|struct|union)\b[^}]*\{[^}]*$", code_part(line)):
+                    in_type = True
+                    continue
 
                 # Property bodies and assertion statements over several lines
                 if re.search(r"\bproperty\b", line):
@@ -153,7 +184,7 @@ def candidates(paths):
                     continue
                 names = operators_for(line)
                 if names:
-                    kind = "control" if CONTROL.search(code_part(line)) else "datapath"
+                    kind = "control" if is_control(code_part(line)) else "datapath"
                     print("\t".join([path, str(number), kind, ",".join(names), line.strip()]))
 
 

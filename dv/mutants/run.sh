@@ -1,118 +1,159 @@
 #!/usr/bin/env bash
-# Apply rows of the mutant table to a copy of rtl/ and run the test that each row names.
-# Usage: run.sh [ID...]   (every row when no ID is given)
-# A test is a row of dv/tests/list, run through dv/dv.mk, or else a target of the top Makefile
-# that takes RTL_DIR.
+# Apply rows of the mutant table to copies of the work tree and run the test that each row names.
+# Usage: run.sh [--ci] [ID...]   (every row when no ID is given; --ci skips rows whose file is not
+# in rtl/ yet). A test is a row of dv/unit/tests.list, run by dv/run_unit.sh, or else a row of
+# dv/tests/list, run through dv/dv.mk. Exits non-zero when a row survives without a waiver.
 set -uo pipefail
 
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 table=${MUTANT_TABLE:-$here/table.tsv}
 out=${MUTANT_OUT:-$root/build/mutants}
-time_limit=${MUTANT_TIMEOUT:-1800}
-test_list=$root/dv/tests/list
-make_flags=(--no-print-directory -C "$root")
-dv_flags=(-f dv/dv.mk "DV_OUT=$out/dv")
+jobs=${MUTANT_JOBS:-$(nproc)}
+time_limit=${MUTANT_TIMEOUT:-500}
+started=$SECONDS
 
-mkdir -p "$out"
-results=$out/results.tsv
-: > "$results"
+ci=0
+if [ "${1:-}" = --ci ]; then
+  ci=1
+  shift
+fi
 
-rows=$(awk -F'\t' '!/^#/ && $1 != "id" && NF >= 8' "$table")
+rows=$(awk -F'\t' '!/^#/ && $1 ~ /^M[0-9]+$/' "$table")
 if [ $# -gt 0 ]; then
   rows=$(awk -F'\t' -v ids=" $* " 'index(ids, " " $1 " ") > 0' <<< "$rows")
+fi
+if [ $ci -eq 1 ]; then
+  rows=$(while IFS=$'\t' read -r id file rest; do
+    [ -f "$root/$file" ] && printf '%s\t%s\t%s\n' "$id" "$file" "$rest"
+  done <<< "$rows")
 fi
 if [ -z "$rows" ]; then
   echo "run.sh: no rows selected"
   exit 1
 fi
 
-in_test_list() {
-  [ -f "$test_list" ] && awk -v name="$1" '$1 == name { found = 1 } END { exit !found }' "$test_list"
+# Pristine copy of the work tree, copied again for every baseline and every row
+rm -rf "$out"
+mkdir -p "$out/tree"
+tar -C "$root" --exclude=./build --exclude=./.git --exclude=./obj_dir -cf - . | tar -C "$out/tree" -xf -
+cut -f1-8 <<< "$rows" > "$out/rows.tsv"
+
+is_unit_test() {
+  awk -v name="$1" '$1 == name { found = 1 } END { exit !found }' "$root/dv/unit/tests.list"
 }
 
-# Build the testbench on one RTL folder; a failure here is never a kill
-build_test() {
-  local rtl=$1 test_name=$2 log=$3
-  if in_test_list "$test_name"; then
-    make "${make_flags[@]}" "${dv_flags[@]}" dv-sim "RTL_DIR=$rtl" "TEST=$test_name" > "$log" 2>&1
-  else
-    verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -F "$rtl/sq_ifu.f" \
-      "$root"/dv/models/sram/*.sv --top-module sq_ifu_large > "$log" 2>&1
-  fi
-}
-
-# Run one test; prints passed, failed or timeout
-run_test() {
-  local rtl=$1 test_name=$2 log=$3 status
-  if in_test_list "$test_name"; then
-    timeout "$time_limit" make "${make_flags[@]}" "${dv_flags[@]}" run "RTL_DIR=$rtl" \
-      "TEST=$test_name" > "$log" 2>&1
-  else
-    timeout "$time_limit" make "${make_flags[@]}" "$test_name" "RTL_DIR=$rtl" > "$log" 2>&1
-  fi
-  status=$?
-  if [ $status -eq 124 ]; then
-    echo timeout
-  elif [ $status -eq 0 ]; then
-    echo passed
-  else
-    echo failed
-  fi
-}
-
-# Every named test must pass on the unchanged RTL before a failure can count as a kill
-baseline=$out/baseline
-rm -rf "$baseline"
-mkdir -p "$baseline"
-cp -r "$root/rtl" "$baseline/rtl"
-declare -A baseline_result
+# Programs and their traces for top-level tests, made once before the parallel runs
 for test_name in $(cut -f7 <<< "$rows" | sort -u); do
-  if build_test "$baseline/rtl" "$test_name" "$baseline/$test_name.build.log"; then
-    baseline_result[$test_name]=$(run_test "$baseline/rtl" "$test_name" "$baseline/$test_name.log")
-  else
-    baseline_result[$test_name]="not built"
+  is_unit_test "$test_name" && continue
+  program=$(awk -v name="$test_name" '$1 == name { print $2 }' "$root/dv/tests/list")
+  if [ -n "$program" ]; then
+    make --no-print-directory -C "$out/tree" -f dv/dv.mk "DV_OUT=$out/dv" "$out/dv/progs/$program.trace" \
+      > "$out/programs.log" 2>&1 || echo "run.sh: program $program not made, see $out/programs.log"
   fi
-  echo "run.sh: baseline $test_name ${baseline_result[$test_name]}"
 done
 
-declare -A tally
-while IFS=$'\t' read -r id file line operator old new test_name kind waiver; do
-  started=$SECONDS
-  work=$out/$id
-  rm -rf "$work"
-  mkdir -p "$work"
-  cp -r "$root/rtl" "$work/rtl"
-  placed=$(python3 "$here/mutate.py" apply "$work/$file" "$line" "$old" "$new")
-
-  if [ "$placed" = gone ]; then
-    result="line gone"
-  elif [ "${baseline_result[$test_name]}" != passed ]; then
-    result="baseline failed"
-  elif ! build_test "$work/rtl" "$test_name" "$work/build.log"; then
-    result="not built"
+# One job: a baseline (base:TEST) or a row; leaves its result in DIR/result
+run_job() {
+  local job=$1 dir test_name file line old new placed status tree
+  if [[ $job == base:* ]]; then
+    test_name=${job#base:}
+    dir=$out/base-$test_name
   else
-    case $(run_test "$work/rtl" "$test_name" "$work/run.log") in
-      failed) result=killed ;;
-      timeout) result="timed out" ;;
-      *) result=$([ -n "$waiver" ] && echo waived || echo survived) ;;
-    esac
+    dir=$out/$job
+    IFS=$'\t' read -r _ file line _ old new test_name _ < <(awk -F'\t' -v id="$job" '$1 == id' "$out/rows.tsv")
   fi
-  rm -rf "$out"/dv/sim-*
+  tree=$dir/tree
+  mkdir -p "$dir"
+  cp -a "$out/tree" "$tree"
 
+  if [[ $job != base:* ]]; then
+    placed=$(python3 "$here/mutate.py" apply "$tree/$file" "$line" "$old" "$new")
+    echo "$placed" > "$dir/placed"
+    if [ "$placed" = gone ]; then
+      echo "line gone" > "$dir/result"
+      rm -rf "$tree"
+      return
+    fi
+  fi
+
+  # Time-outs are never kills; the limit sits below the unit runner's own
+  local result
+  if is_unit_test "$test_name"; then
+    (cd "$tree" && timeout "$time_limit" dv/run_unit.sh "$tree/build/unit" "$test_name") > "$dir/test.log" 2>&1
+    status=$?
+    cp "$tree/build/unit/$test_name"/*.log "$dir/" 2> /dev/null
+    if [ $status -eq 124 ]; then
+      result="timed out"
+    elif grep -q "^PASS $test_name" "$dir/test.log"; then
+      result=passed
+    elif grep -q "^FAIL $test_name (run" "$dir/test.log"; then
+      result=failed
+    else
+      result="not built"
+    fi
+  else
+    local dv=(-C "$tree" -f dv/dv.mk "TEST=$test_name" "DV_OUT=$tree/build/dv" "VENV=$out/dv/venv"
+      "PROGS=$out/dv/progs" "JOBS=2")
+    timeout "$time_limit" make --no-print-directory "${dv[@]}" dv-sim > "$dir/build.log" 2>&1
+    status=$?
+    if [ $status -ne 0 ]; then
+      result=$([ $status -eq 124 ] && echo "timed out" || echo "not built")
+    else
+      timeout "$time_limit" make --no-print-directory "${dv[@]}" run > "$dir/run.log" 2>&1
+      status=$?
+      result=$([ $status -eq 0 ] && echo passed || ([ $status -eq 124 ] && echo "timed out" || echo failed))
+    fi
+  fi
+  echo "$result" > "$dir/result"
+  rm -rf "$tree"
+  printf 'run.sh: %-16s %-10s %4ss\n' "$job" "$result" $((SECONDS - $2))
+}
+export -f run_job is_unit_test
+export here out time_limit root
+
+# Baselines and rows in one pool, top-level tests first because they build longest
+{
+  for test_name in $(cut -f7 <<< "$rows" | sort -u); do
+    is_unit_test "$test_name" && echo "1 base:$test_name" || echo "0 base:$test_name"
+  done
+  while IFS=$'\t' read -r id _ _ _ _ _ test_name _; do
+    is_unit_test "$test_name" && echo "1 $id" || echo "0 $id"
+  done <<< "$rows"
+} | sort -s -k1,1n | cut -d' ' -f2 |
+  xargs -P "$jobs" -I{} bash -c 'run_job {} '"$SECONDS"
+
+# A row is judged only against a baseline that passed
+declare -A tally
+printf '%-6s %-22s %-9s %-13s %s\n' id file class test result > "$out/results.txt"
+while IFS=$'\t' read -r id file _ _ _ _ test_name kind waiver; do
+  baseline=$(cat "$out/base-$test_name/result" 2> /dev/null || echo missing)
+  result=$(cat "$out/$id/result" 2> /dev/null || echo missing)
+  if [ "$result" = "line gone" ]; then
+    :
+  elif [ "$baseline" != passed ]; then
+    result="baseline $baseline"
+  elif [ "$result" = failed ]; then
+    result=killed
+  elif [ "$result" = passed ]; then
+    result=$([ -n "$waiver" ] && echo waived || echo survived)
+  fi
   tally[$result]=$((${tally[$result]:-0} + 1))
-  printf '%s\t%s\t%s\t%s\t%s\t%ss\n' "$id" "$result" "$test_name" "$kind" "$placed" \
-    $((SECONDS - started)) | tee -a "$results"
-done <<< "$rows"
+  printf '%-6s %-22s %-9s %-13s %s\n' "$id" "$(basename "$file")" "$kind" "$test_name" "$result" >> "$out/results.txt"
+done < <(awk -F'\t' 'FILENAME == ARGV[1] { keep[$1]; next } $1 in keep' "$out/rows.tsv" "$table")
+cat "$out/results.txt"
 
 summary=""
-for result in killed waived survived "timed out" "not built" "line gone" "baseline failed"; do
-  summary="$summary, ${tally[$result]:-0} $result"
+for result in "${!tally[@]}"; do
+  summary="$summary, ${tally[$result]} $result"
 done
-echo "mutants:${summary#,}"
+echo "mutants:${summary#,} in $((SECONDS - started)) s"
+if [ -n "${tally["not built"]:-}${tally["line gone"]:-}" ]; then
+  echo "run.sh: rows that do not build or whose line is gone leave the table"
+fi
 
-# Killed and waived rows pass; survivors, time-outs and failing baselines need work
+# Killed and waived rows pass; survivors, time-outs and rows without a passing baseline fail
 passed=$((${tally[killed]:-0} + ${tally[waived]:-0}))
-failed=$((${tally[survived]:-0} + ${tally["timed out"]:-0} + ${tally["baseline failed"]:-0}))
+failed=$(grep -cE ' (survived|timed out|baseline .*|missing)$' "$out/results.txt")
 echo "$passed passed, $failed failed"
-[ $failed -eq 0 ]
+[ "$failed" -eq 0 ]
