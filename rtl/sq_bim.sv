@@ -70,20 +70,24 @@ module sq_bim
 
   assign busy_o = sweep_q;
 
-  // No-change filter: skip a branch whose counter was strong in its outcome at prediction time
+  // No-change filter: skip a branch whose counter was strong in its outcome at prediction time.
+  // Branches behind the block end are skipped too. The summary runs to the packet end, and such a
+  // branch would be trained not-taken against the block of the same packet that really runs it.
   bim_branch_pair_t update_branch;
   logic update_send;
 
   always_comb begin
     for (int unsigned slot = 0; slot < 2; slot++) begin
+      logic executed;
       logic captured;
       logic settled;
+      executed = update_i.pd.cfi[slot].offset <= update_i.end_offset;
       captured = update_i.pred_slots[slot].valid && update_i.meta.bim.valid[slot] &&
           update_i.pred_slots[slot].offset == update_i.pd.cfi[slot].offset;
       settled = update_i.meta.bim.p[slot] == update_i.br_taken[slot] &&
           update_i.meta.bim.h[slot] == update_i.br_taken[slot];
       update_branch[slot].valid = update_i.pd.cfi[slot].valid &&
-          update_i.pd.cfi[slot].kind == SqCfiBranch && !(captured && settled);
+          update_i.pd.cfi[slot].kind == SqCfiBranch && executed && !(captured && settled);
       update_branch[slot].offset = update_i.pd.cfi[slot].offset;
       update_branch[slot].taken = update_i.br_taken[slot];
     end

@@ -136,12 +136,12 @@ module sq_bpu
     else if (s0_fire) s0_pc_q <= ubtb_next_pc;
   end
 
-  // Commit branches for the micro-BTB counters
+  // Commit branches for the micro-BTB counters, up to the block end
   sq_br_slot_t [1:0] update_cfi;
 
   for (genvar c = 0; c < 2; c++) begin : g_update_cfi
     assign update_cfi[c] = '{
-            valid: update_i.pd.cfi[c].valid,
+            valid: update_i.pd.cfi[c].valid && (update_i.pd.cfi[c].offset <= update_i.end_offset),
             offset: update_i.pd.cfi[c].offset,
             kind: update_i.pd.cfi[c].kind
         };

@@ -82,11 +82,20 @@ module sq_btb
   btb_write_t update_write;
   logic [LfsrBits-1:0] lfsr_q;
 
+  // Slots are compared up to the block end only. The prediction lists no slot behind its taken
+  // end while the summary runs to the packet end, so a full compare would rewrite the entry at
+  // every commit of such a block.
   always_comb begin
     slots_differ = 1'b0;
     for (int unsigned slot = 0; slot < 2; slot++) begin
-      if (update_i.pred_slots[slot].valid != update_i.pd.cfi[slot].valid) slots_differ = 1'b1;
-      if (update_i.pd.cfi[slot].valid &&
+      logic pred_in_block;
+      logic pd_in_block;
+      pred_in_block = update_i.pred_slots[slot].valid &&
+          update_i.pred_slots[slot].offset <= update_i.end_offset;
+      pd_in_block = update_i.pd.cfi[slot].valid &&
+          update_i.pd.cfi[slot].offset <= update_i.end_offset;
+      if (pred_in_block != pd_in_block) slots_differ = 1'b1;
+      if (pd_in_block &&
           (update_i.pred_slots[slot].offset != update_i.pd.cfi[slot].offset ||
            update_i.pred_slots[slot].kind != update_i.pd.cfi[slot].kind)) begin
         slots_differ = 1'b1;

@@ -178,7 +178,8 @@ module tb;
             ftq_idx: be_redirect.ftq_idx,
             offset: be_redirect.offset,
             taken: be_redirect.taken,
-            target: be_redirect.target
+            target: be_redirect.target,
+            keep: 1'b0
         };
       end else if (pd_redirect.valid) begin
         expected = '{
@@ -188,7 +189,8 @@ module tb;
             ftq_idx: pd_redirect.ftq_idx,
             offset: sq_offset_t'(pd_redirect.end_offset),
             taken: pd_redirect.taken,
-            target: pd_redirect.target
+            target: pd_redirect.target,
+            keep: 1'b0
         };
       end else if (expect_override) begin
         expected = '{
@@ -198,7 +200,8 @@ module tb;
             ftq_idx: s2_idx_shadow,
             offset: sq_offset_t'(blocks[s2_idx_shadow].ref_pred.end_offset),
             taken: blocks[s2_idx_shadow].ref_pred.taken,
-            target: blocks[s2_idx_shadow].ref_next
+            target: blocks[s2_idx_shadow].ref_next,
+            keep: 1'b0
         };
       end
       check(redirect.valid == expected.valid, $sformatf(
@@ -348,6 +351,11 @@ module tb;
       update.pd.cfi[s].kind   = entry.slots[s].kind;
     end
     update.br_taken = taken;
+    // Block end at the first taken branch, else the packet end
+    update.taken = |taken;
+    update.end_offset = sq_hw_t'(Halfwords - 1);
+    if (taken[1]) update.end_offset = entry.slots[1].offset;
+    if (taken[0]) update.end_offset = entry.slots[0].offset;
   endtask
 
   // Random program around a 2 MiB boundary, so that carries are used

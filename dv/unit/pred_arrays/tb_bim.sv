@@ -125,7 +125,8 @@ module tb_bim;
     $error("cycle %0d: %s", cycle, msg);
   endtask
 
-  // Filter: a branch is left out when its counter already sat strongly on the outcome
+  // Filter: a branch is left out when its counter already sat strongly on the outcome, or when it
+  // lies behind the block end
   function automatic exp_update_t ref_update(input sq_pred_update_t upd);
     exp_update_t result;
     for (int slot = 0; slot < 2; slot++) begin
@@ -133,6 +134,7 @@ module tb_bim;
       captured = upd.meta.bim.valid[slot] && upd.pred_slots[slot].valid &&
           upd.pred_slots[slot].offset == upd.pd.cfi[slot].offset;
       result.valid[slot] = upd.valid && upd.pd.cfi[slot].valid && upd.pd.cfi[slot].kind == SqCfiBranch &&
+          upd.pd.cfi[slot].offset <= upd.end_offset &&
           !(captured && upd.meta.bim.p[slot] == upd.br_taken[slot] &&
             upd.meta.bim.h[slot] == upd.br_taken[slot]);
       result.offset[slot] = upd.pd.cfi[slot].offset;
@@ -219,7 +221,8 @@ module tb_bim;
       upd.meta.bim.valid[0] = 1'b0;
     end
     upd.taken = $urandom_range(1);
-    upd.end_offset = sq_hw_t'($urandom_range(Halfwords - 1));
+    // Block end at or after the start, so branches behind it are not trained
+    upd.end_offset = sq_hw_t'($urandom_range(Halfwords - 1, int'(upd.pc[PacketBits-1:1])));
     upd.target = {$urandom, $urandom};
     upd.mispredict = $urandom_range(1);
     return upd;

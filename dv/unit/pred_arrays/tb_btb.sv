@@ -161,17 +161,21 @@ module tb_btb;
     entry.cut = stored.cut && kept == 2;
   endfunction
 
-  // Update filter and entry
+  // Update filter and entry; slots behind the block end take no part in the compare
   function automatic logic ref_send(input sq_pred_update_t upd);
     logic differ;
+    logic pred_in;
+    logic pd_in;
     differ = 1'b0;
     for (int slot = 0; slot < 2; slot++) begin
-      if (upd.pd.cfi[slot].valid) begin
-        if (!upd.pred_slots[slot].valid || upd.pred_slots[slot].offset != upd.pd.cfi[slot].offset ||
+      pred_in = upd.pred_slots[slot].valid && upd.pred_slots[slot].offset <= upd.end_offset;
+      pd_in   = upd.pd.cfi[slot].valid && upd.pd.cfi[slot].offset <= upd.end_offset;
+      if (pd_in) begin
+        if (!pred_in || upd.pred_slots[slot].offset != upd.pd.cfi[slot].offset ||
             upd.pred_slots[slot].kind != upd.pd.cfi[slot].kind) begin
           differ = 1'b1;
         end
-      end else if (upd.pred_slots[slot].valid) begin
+      end else if (pred_in) begin
         differ = 1'b1;
       end
     end
