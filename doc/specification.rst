@@ -177,11 +177,15 @@ to one row stay in order. An update that has waited eight cycles takes its bank 
 the prediction read of that array in that cycle sees a miss. An update that meets a full queue is
 dropped and counted in UPDATE_DROP.
 
+The pre-decode summary runs from the block's start to its packet end, so it can list a CFI behind
+the block's taken end. Such a CFI was not executed: it enters the BTB entry but trains no counter.
 The BTB is written when the committed block has a CFI and it missed the BTB, was redirected by
-pre-decode or the back end, or its predicted slots differ from the pre-decoded ones. The entry is
+pre-decode or the back end, or its predicted slots differ from the pre-decoded ones up to the
+block's end. The entry is
 built from the pre-decode summary, with indirect targets from the committed next PC, into the hit
-way or a pseudo-random victim. The bimodal arrays take one update for each conditional branch of
-the block, unless the captured P and H already equal the outcome.
+way or a pseudo-random victim. The bimodal arrays take one update for each conditional branch that
+the block executed (slot offset at or before its end), unless the captured P and H already equal
+the outcome. The micro-BTB counters follow the same rule.
 
 Fetch target queue
 ------------------
