@@ -18,12 +18,12 @@ Features not built yet
 Targets
 -------
 
-- Conditional MPKI is not within 5 % of the reference model on most branch-heavy programs (for
-  example ``sort`` 42.4 against 37.8 and ``databranch`` 92.2 against 79.2 in the large build,
-  ``make test``). The reference model updates at once, while the design updates at commit and
-  drops updates at full queues.
+- Conditional MPKI is within 5 % of the reference model on ``sort`` and ``databranch`` but not on
+  ``recurse`` (48.5 against 43.6 in the large build, ``make test``). The reference model updates at
+  once, while the design updates at commit and drops updates at full queues, and returns, which
+  the return stack will predict, disturb the design's history of blocks.
 - Conditional MPKI is not at most 0.7 times gshare's. With the bimodal predictor alone this cannot
-  be met (``recurse`` 60.0 against gshare's 2.8); TAGE is the planned fix.
+  be met (``recurse`` 48.5 against gshare's 2.8); TAGE is the planned fix.
 - Delivery from the micro-op cache and the 4-cycle micro-op cache redirect penalty cannot be
   measured until that cache exists. From the instruction cache, ``loop_rvc`` reaches 98.4 % of the
   decode width and ``loop_full`` 48.5 % (``make test``).

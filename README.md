@@ -51,12 +51,15 @@ not built yet; see `doc/known_issues.rst`.
 | figure | large | small | limit | measured by |
 |---|---|---|---|---|
 | flops outside SRAM macros | 20.2 Kbit | 11.6 Kbit | 48 / 24 Kbit | `make synth` |
-| setup slack at 2.5 ns, slow corner (synthesis estimate) | +88 ps | +71 ps | 0 | `make synth` |
-| redirect penalty, instruction-cache hit (median, maximum) | 6, 9 cycles | 6, 9 cycles | 8 | `make test` |
-| delivery, compressed loop from the instruction cache | 98.4 % | 98.4 % | 90 % from the micro-op cache | `make test` |
-| conditional MPKI on `sort`: design, reference model, gshare | 42.4, 37.8, 43.3 | 40.5, 37.8, 41.7 | within 5 %, at most 0.7 x gshare | `make test` |
+| setup slack at 2.5 ns, slow corner (synthesis estimate) | +62 ps | +5 ps | 0 | `make synth` |
+| redirect penalty, instruction-cache hit, `penalty` rows (median, maximum) | 6, 6 cycles | 6, 7 cycles | 8 | `make test` |
+| delivery from the instruction cache, `loop_rvc` / `loop_full` | 98.4 / 48.4 % | 98.4 / 48.4 % | 90 % from the micro-op cache | `make test` |
+| conditional MPKI, `sort`: design, reference, gshare | 39.3, 37.8, 43.3 | 38.8, 37.8, 41.7 | within 5 %, at most 0.7 x gshare | `make test` |
+| conditional MPKI, `databranch` | 81.9, 79.2, 60.0 | 81.7, 79.2, 62.8 | as above | `make test` |
+| conditional MPKI, `recurse` | 48.5, 43.6, 2.8 | 49.8, 43.6, 2.8 | as above | `make test` |
 
-The accuracy and redirect-penalty limits are not met yet; the known-issues list gives the reasons.
+The accuracy limits are not met yet, and the micro-op cache figures cannot be measured until it
+exists; the known-issues list gives the reasons.
 
 ## Building and testing
 
