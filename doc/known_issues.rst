@@ -20,8 +20,8 @@ Targets
 
 - Conditional MPKI is within 5 % of the reference model on ``sort`` and ``databranch`` but not on
   ``recurse`` (48.5 against 43.6 in the large build, ``make test``). The reference model updates at
-  once, while the design updates at commit and drops updates at full queues, and returns, which
-  the return stack will predict, disturb the design's history of blocks.
+  once, while the design updates at commit and drops updates at full queues. The gap on
+  ``recurse`` has not been analysed further.
 - Conditional MPKI is not at most 0.7 times gshare's. With the bimodal predictor alone this cannot
   be met (``recurse`` 48.5 against gshare's 2.8); TAGE is the planned fix.
 - Delivery from the micro-op cache and the 4-cycle micro-op cache redirect penalty cannot be
