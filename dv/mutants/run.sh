@@ -73,6 +73,7 @@ run_job() {
     if [ "$placed" = gone ]; then
       echo "line gone" > "$dir/result"
       rm -rf "$tree"
+      echo "run.sh: $job line gone"
       return
     fi
   fi
@@ -107,7 +108,7 @@ run_job() {
   fi
   echo "$result" > "$dir/result"
   rm -rf "$tree"
-  printf 'run.sh: %-16s %-10s %4ss\n' "$job" "$result" $((SECONDS - $2))
+  printf 'run.sh: %-16s %-10s %4ss\n' "$job" "$result" $SECONDS
 }
 export -f run_job is_unit_test
 export here out time_limit root
@@ -121,7 +122,7 @@ export here out time_limit root
     is_unit_test "$test_name" && echo "1 $id" || echo "0 $id"
   done <<< "$rows"
 } | sort -s -k1,1n | cut -d' ' -f2 |
-  xargs -P "$jobs" -I{} bash -c 'run_job {} '"$SECONDS"
+  xargs -P "$jobs" -I{} bash -c 'run_job {}'
 
 # A row is judged only against a baseline that passed
 declare -A tally

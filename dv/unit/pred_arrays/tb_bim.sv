@@ -473,6 +473,66 @@ module tb_bim;
     if (pending_total() != 0) fail("queued updates did not land behind a busy bank");
   endtask
 
+  // The youngest entry of a full queue issues as soon as its bank is free, ahead of older
+  // entries that wait behind prediction reads of their bank
+  task automatic youngest_test();
+    int unsigned busy_bank;
+    int unsigned free_bank;
+    int unsigned start;
+    drain();
+    busy_bank = $urandom_range(Banks - 1);
+    free_bank = (busy_bank + 1) % Banks;
+    enable = 1'b1;
+    req_valid = 1'b1;
+    req_pc = random_pc(int'(busy_bank));
+    land_log.delete();
+    start = cycle + 1;
+    for (int unsigned i = 0; i < Depth; i++) begin
+      update = random_update(int'(i + 1 < Depth ? busy_bank : free_bank), 1'b1);
+      step();
+    end
+    update = '0;
+    repeat (StealLatency) step();
+    if (land_log.size() == 0 || land_log[0] >= start + StealLatency) begin
+      fail($sformatf("update for a free bank waited behind %0d older ones", Depth - 1));
+    end
+    idle();
+    drain();
+  endtask
+
+  // Behind older updates of one blocked row, the youngest entry (another row) steals its bank
+  // after waiting its full time, while the older ones of the row wait their turn
+  task automatic aged_youngest_test();
+    int unsigned bank;
+    int unsigned start;
+    sq_pred_update_t blocked;
+    sq_pred_update_t youngest;
+    drain();
+    bank = $urandom_range(Banks - 1);
+    enable = 1'b1;
+    req_valid = 1'b1;
+    req_pc = random_pc(int'(bank));
+    blocked = random_update(int'(bank), 1'b1);
+    youngest = random_update(int'(bank), 1'b1);
+    while (row_of(youngest.pc) == row_of(blocked.pc)) youngest = random_update(int'(bank), 1'b1);
+    refuse_log.delete();
+    for (int unsigned i = 0; i + 1 < Depth; i++) begin
+      update = blocked;
+      step();
+    end
+    update = youngest;
+    step();
+    start  = cycle;
+    update = '0;
+    repeat (StealLatency + 2) step();
+    if (!(start + StealLatency inside {refuse_log})) begin
+      fail($sformatf(
+           "youngest update did not take its bank %0d cycles after it was queued", StealLatency));
+    end
+    idle();
+    drain();
+  endtask
+
   // Train one branch: not-taken, taken, taken must move the counter to strongly taken
   task automatic counter_test();
     sq_pred_update_t upd;
@@ -516,6 +576,8 @@ module tb_bim;
 
     for (int unsigned i = 0; i < 8; i++) steal_test();
     for (int unsigned i = 0; i < 4; i++) drop_test();
+    for (int unsigned i = 0; i < 4; i++) youngest_test();
+    for (int unsigned i = 0; i < 4; i++) aged_youngest_test();
     for (int unsigned i = 0; i < 4; i++) counter_test();
 
     random_traffic(RandomCycles / 2, 60, 1'b0);

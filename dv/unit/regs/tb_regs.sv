@@ -1,0 +1,121 @@
+// Directed testbench of the register block: request and response timing, ID and CTRL enables
+module tb_regs;
+  import sq_pkg::*;
+
+  parameter bit Small = 1'b0;
+
+  localparam sq_cfg_t Cfg = Small ? SqSmallCfg : SqLargeCfg;
+  localparam logic [11:0] AddrId = 12'h000;
+  localparam logic [11:0] AddrCtrl = 12'h008;
+  localparam logic [63:0] IdValue = {32'h5351_4946, 16'd1, 8'(Cfg.FetchBytes), 8'(Cfg.DecodeWidth)};
+
+  logic clk;
+  logic rst_n;
+  logic req_valid;
+  sq_reg_req_t req;
+  logic rsp_valid;
+  sq_reg_rsp_t rsp;
+  logic ubtb_enable;
+  logic btb_enable;
+  logic bim_enable;
+  int unsigned errors;
+
+  sq_regs #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .req_valid_i  (req_valid),
+      .req_i        (req),
+      .rsp_valid_o  (rsp_valid),
+      .rsp_o        (rsp),
+      .perf_i       ('0),
+      .ubtb_enable_o(ubtb_enable),
+      .btb_enable_o (btb_enable),
+      .bim_enable_o (bim_enable)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  task automatic fail(input string msg);
+    errors++;
+    $error("%0t: %s", $time, msg);
+  endtask
+
+  // One request; the response is due in the next cycle and never later. The read data of a write
+  // is not specified, so only its error bit is checked.
+  task automatic access (input bit write, input logic [11:0] addr, input logic [63:0] wdata,
+                         input logic [63:0] rdata, input bit error);
+    @(negedge clk);
+    req_valid = 1'b1;
+    req = '{write: write, addr: addr, wdata: wdata};
+    @(negedge clk);
+    req_valid = 1'b0;
+    req = '0;
+    if (rsp_valid !== 1'b1) fail($sformatf("no response to the request at %h", addr));
+    else if ((!write && rsp.rdata !== rdata) || rsp.error !== error)
+      fail($sformatf(
+           "%h answered %h error %b, expected %h error %b", addr, rsp.rdata, rsp.error, rdata, error
+           ));
+    @(negedge clk);
+    if (rsp_valid !== 1'b0) fail("response without a request");
+  endtask
+
+  task automatic check_enables(input logic [2:0] bits);
+    if ({bim_enable, btb_enable, ubtb_enable} !== bits)
+      fail($sformatf(
+           "enables bim %b btb %b ubtb %b, expected %b", bim_enable, btb_enable, ubtb_enable, bits
+           ));
+  endtask
+
+  initial begin
+    logic [63:0] value;
+    errors = 0;
+    req_valid = 1'b0;
+    req = '0;
+
+    // Requests during reset are ignored
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    req_valid = 1'b1;
+    req = '{write: 1'b1, addr: AddrCtrl, wdata: 64'h0};
+    @(negedge clk);
+    if (rsp_valid !== 1'b0) fail("response during reset");
+    req_valid = 1'b0;
+    rst_n = 1'b1;
+    @(negedge clk);
+    if (rsp_valid !== 1'b0) fail("response to a request made in reset");
+
+    // Every enable is on after reset
+    check_enables(3'b111);
+    access (1'b0, AddrId, '0, IdValue, 1'b0);
+    access (1'b0, AddrCtrl, '0, 64'h7, 1'b0);
+
+    // Each enable follows its own CTRL bit; reserved bits read 0
+    for (int pattern = 0; pattern < 16; pattern++) begin
+      value = 64'({$urandom} & 32'hffff_fff8) | 64'(pattern & 7);
+      access (1'b1, AddrCtrl, value, 64'h0, 1'b0);
+      check_enables(3'(pattern));
+      access (1'b0, AddrCtrl, '0, 64'(pattern & 7), 1'b0);
+      check_enables(3'(pattern));
+    end
+
+    // A write to the read-only ID changes no enable
+    access (1'b1, AddrId, 64'h0, 64'h0, 1'b1);
+    check_enables(3'b111);
+
+    // Reset brings every enable back
+    access (1'b1, AddrCtrl, 64'h0, 64'h0, 1'b0);
+    check_enables(3'b000);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    check_enables(3'b111);
+
+    if (errors != 0) $fatal(1, "tb_regs FAILED with %0d errors", errors);
+    $display("tb_regs PASSED");
+    $finish;
+  end
+
+endmodule
