@@ -9,7 +9,7 @@ BUILDS := large small
 SRAM_MODELS := dv/models/sram/sq_sram_model.sv $(filter-out dv/models/sram/sq_sram_model.sv,$(wildcard dv/models/sram/*.sv))
 LINT_WAIVERS := $(RTL_DIR)/lint/waivers.vlt
 
-.PHONY: all lint elab synth test unit top
+.PHONY: all lint elab synth test unit top mutants
 all: lint elab test
 
 include tools/tools.mk
@@ -47,3 +47,7 @@ test:
 	echo "measured targets:"; cat $(BUILD_DIR)/dv/measures.txt; \
 	echo "$$passed passed, $$failed failed"; \
 	exit $$status
+
+# Deliberate one-line faults of dv/mutants/table.tsv, each on a copy of the tree
+mutants:
+	MUTANT_OUT=$(BUILD_DIR)/mutants dv/mutants/run.sh --ci
