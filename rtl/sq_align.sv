@@ -122,10 +122,6 @@ module sq_align
 
   // Advance, kill and load
   always_comb begin
-    sq_ftq_idx_t block_age;
-    sq_ftq_idx_t redirect_age;
-    logic younger;
-    logic inclusive;
     sq_offset_t position_offset;
 
     position_offset = '0;
@@ -136,21 +132,10 @@ module sq_align
       end
     end
 
-    block_age = sq_ftq_age(idx_q, ftq_head_i, Cfg.FtqEntries);
-    redirect_age = sq_ftq_age(redirect_i.ftq_idx, ftq_head_i, Cfg.FtqEntries);
-    younger = (block_age > redirect_age);
-    inclusive = (redirect_i.kind == SqRedirReplay) || (redirect_i.kind == SqRedirTrap);
-    if (redirect_i.valid) begin
-      if (younger || (redirect_i.src == SqSrcOverride && block_age == redirect_age)) begin
-        mask_d = '0;
-      end else if (redirect_i.src == SqSrcBackend && idx_q == redirect_i.ftq_idx) begin
-        for (int unsigned x = 0; x < Positions; x++) begin
-          position_offset = sq_offset_t'(x) - 1'b1;
-          if (position_offset > redirect_i.offset ||
-              (inclusive && position_offset == redirect_i.offset))
-            mask_d[x] = 1'b0;
-        end
-      end
+    for (int unsigned x = 0; x < Positions; x++) begin
+      position_offset = sq_offset_t'(x) - 1'b1;
+      if (sq_squashes_inst(redirect_i, idx_q, position_offset, ftq_head_i, Cfg.FtqEntries))
+        mask_d[x] = 1'b0;
     end
 
     if (blk_valid_i) mask_d = blk_mask_i;
@@ -175,8 +160,6 @@ module sq_align
   end
 
   // Fields not needed here
-  logic unused_redirect;
-  assign unused_redirect = ^{redirect_i.taken, redirect_i.target, redirect_i.keep};
 
   // Assertions
   a_lanes_packed :

@@ -47,15 +47,8 @@ module sq_f2_reg
   logic adopt_target;
   sq_fetch_block_t block_final;
 
-  // Younger than the named block, or the named block itself on an override
   function automatic logic killed_by(input sq_ftq_idx_t idx);
-    sq_ftq_idx_t age;
-    sq_ftq_idx_t redirect_age;
-    age = sq_ftq_age(idx, ftq_head_i, Cfg.FtqEntries);
-    redirect_age = sq_ftq_age(redirect_i.ftq_idx, ftq_head_i, Cfg.FtqEntries);
-    return redirect_i.valid &&
-        ((age > redirect_age) ||
-         (redirect_i.src == SqSrcOverride && age == redirect_age && !redirect_i.keep));
+    return sq_squashes_block(redirect_i, idx, ftq_head_i, Cfg.FtqEntries);
   endfunction
 
   assign in_ready_o = live_q && (!valid_q || out_ready_i);
@@ -100,9 +93,6 @@ module sq_f2_reg
   assign out_data_o  = data_q;
   assign out_exc_o   = exc_q;
 
-  // Only the kill fields of a redirect matter here
-  logic unused_redirect;
-  assign unused_redirect = ^{redirect_i.kind, redirect_i.offset, redirect_i.taken};
 
   a_handshake_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({valid_q, in_ready_o}))

@@ -69,17 +69,8 @@ module sq_fetch
     F1Fault  = 3'd5
   } f1_state_e;
 
-  // Redirect kill rule: override kills its own block too, the other sources only younger ones
-  function automatic logic killed(input sq_ftq_idx_t idx, input logic valid,
-                                  input sq_redir_src_e src, input sq_ftq_idx_t redirect_idx,
-                                  input sq_ftq_idx_t head);
-    sq_ftq_idx_t age;
-    sq_ftq_idx_t redirect_age;
-    age = sq_ftq_age(idx, head, Cfg.FtqEntries);
-    redirect_age = sq_ftq_age(redirect_idx, head, Cfg.FtqEntries);
-    if (!valid) return 1'b0;
-    if (src == SqSrcOverride) return age >= redirect_age;
-    return age > redirect_age;
+  function automatic logic killed(input sq_ftq_idx_t idx);
+    return sq_squashes_block(redirect_i, idx, ftq_head_i, Cfg.FtqEntries);
   endfunction
 
   // F1 registers
@@ -193,17 +184,13 @@ module sq_fetch
   logic fault_leaves;
 
   assign f1_offer = f1_valid_q && ((f1_state_q == F1Lookup && hit) || f1_state_q == F1Fault);
-  assign f1_kill = f1_valid_q && killed(
-      f1_block_q.ftq_idx, redirect_i.valid, redirect_i.src, redirect_i.ftq_idx, ftq_head_i
-  );
+  assign f1_kill = f1_valid_q && killed(f1_block_q.ftq_idx);
 
   // Ready ignores the redirect; a block taken in a redirect cycle is dropped below
   assign f1_go = f1_offer && f2_ready_i;
   assign fetch_ready_o = run_q && !halt_q && (!f1_valid_q || (f1_go && f1_state_q != F1Fault));
   assign f0_accept = fetch_valid_i && fetch_ready_o;
-  assign f0_kill = killed(
-      fetch_block_i.ftq_idx, redirect_i.valid, redirect_i.src, redirect_i.ftq_idx, ftq_head_i
-  );
+  assign f0_kill = killed(fetch_block_i.ftq_idx);
 
   // The offer does not wait for the kill: pre-decode's redirect is built from this handshake and
   // feeds the redirect arbiter, so gating it here would close a loop. F2 drops a killed block.
@@ -212,11 +199,6 @@ module sq_fetch
   assign f2_exc_o = f1_state_q == F1Fault ? f1_exc_q : SqExcNone;
   assign fault_leaves = f2_valid_o && !f1_kill && f2_ready_i && f1_state_q == F1Fault;
 
-  // Only the kill fields of a redirect matter here
-  logic unused_redirect;
-  assign unused_redirect = ^{
-      redirect_i.kind, redirect_i.offset, redirect_i.taken, redirect_i.target, redirect_i.keep
-  };
 
   // Array read: the new block, or the block that stays in F1
   logic f1_reads;

@@ -312,15 +312,9 @@ module sq_ifu
   // Pre-decode redirect register. Pre-decode settles late in F2, so its redirect goes to the
   // arbiter one cycle later, while its block is in F3. A redirect of this cycle that squashes the
   // block also drops its pending pre-decode redirect.
-  always_comb begin
-    sq_ftq_idx_t pd_age;
-    sq_ftq_idx_t redirect_age;
-    pd_age = sq_ftq_age(pd_redirect.ftq_idx, ftq_head, Cfg.FtqEntries);
-    redirect_age = sq_ftq_age(redirect.ftq_idx, ftq_head, Cfg.FtqEntries);
-    pd_redirect_killed = redirect.valid &&
-        ((pd_age > redirect_age) ||
-         (redirect.src == SqSrcOverride && pd_age == redirect_age && !redirect.keep));
-  end
+  assign pd_redirect_killed = sq_squashes_block(
+      redirect, pd_redirect.ftq_idx, ftq_head, Cfg.FtqEntries
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -432,6 +432,35 @@ package sq_pkg;
     return diff[FtqIdxBits-1:0];
   endfunction
 
+  // A redirect squashes every block younger than the one it names, and on an override that block
+  // too, unless the override keeps it in F2
+  function automatic logic sq_squashes_block(
+      input sq_redirect_t redirect, input logic [FtqIdxBits-1:0] idx,
+      input logic [FtqIdxBits-1:0] head, input int unsigned entries);
+    logic [FtqIdxBits-1:0] age;
+    logic [FtqIdxBits-1:0] redirect_age;
+    age = sq_ftq_age(idx, head, entries);
+    redirect_age = sq_ftq_age(redirect.ftq_idx, head, entries);
+    return redirect.valid && ((age > redirect_age) ||
+                              (redirect.src == SqSrcOverride && age == redirect_age &&
+                               !redirect.keep));
+  endfunction
+
+  // Per instruction, a back-end redirect also squashes the named block after the named offset,
+  // or from it on for a replay or a trap
+  function automatic logic sq_squashes_inst(
+      input sq_redirect_t redirect, input logic [FtqIdxBits-1:0] idx,
+      input logic signed [OffsetBits-1:0] offset, input logic [FtqIdxBits-1:0] head,
+      input int unsigned entries);
+    logic past;
+    past = (offset > redirect.offset) ||
+        ((redirect.kind == SqRedirReplay || redirect.kind == SqRedirTrap) &&
+         offset == redirect.offset);
+    return sq_squashes_block(
+        redirect, idx, head, entries
+    ) || (redirect.valid && redirect.src == SqSrcBackend && idx == redirect.ftq_idx && past);
+  endfunction
+
   function automatic logic [FtqIdxBits-1:0] sq_ftq_next(input logic [FtqIdxBits-1:0] idx,
                                                         input int unsigned entries);
     return (idx == FtqIdxBits'(entries - 1)) ? '0 : idx + 1'b1;

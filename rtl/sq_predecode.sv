@@ -404,15 +404,7 @@ module sq_predecode
   logic f2_leaves;
   logic f2_killed;
 
-  always_comb begin
-    sq_ftq_idx_t f2_age;
-    sq_ftq_idx_t redirect_age;
-    f2_age = sq_ftq_age(f2_block_i.ftq_idx, ftq_head_i, Cfg.FtqEntries);
-    redirect_age = sq_ftq_age(redirect_i.ftq_idx, ftq_head_i, Cfg.FtqEntries);
-    f2_killed = redirect_i.valid &&
-        ((f2_age > redirect_age) ||
-         (redirect_i.src == SqSrcOverride && f2_age == redirect_age && !redirect_i.keep));
-  end
+  assign f2_killed = sq_squashes_block(redirect_i, f2_block_i.ftq_idx, ftq_head_i, Cfg.FtqEntries);
 
   assign f2_leaves = f2_valid_i && f2_ready_i;
 
@@ -510,8 +502,7 @@ module sq_predecode
 
   // Fields not needed here
   logic unused_inputs;
-  assign unused_inputs = ^{pred.slots, redirect_i.kind, redirect_i.offset, redirect_i.taken,
-                           redirect_i.target};
+  assign unused_inputs = ^{pred.slots};
 
   // Assertions
   a_pend_first_half :

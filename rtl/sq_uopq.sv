@@ -50,30 +50,11 @@ module sq_uopq
   logic [CountBits-1:0] body_count_q;
 
   // Redirect kill, micro-op granular
-  logic redirect_backend;
-  logic redirect_override;
-  logic kill_named;
-  logic [FtqIdxBits-1:0] redirect_age;
 
-  assign redirect_backend = redirect_i.valid && (redirect_i.src == SqSrcBackend);
-  assign redirect_override = redirect_i.valid && (redirect_i.src == SqSrcOverride);
-  assign kill_named = (redirect_i.kind == SqRedirReplay) || (redirect_i.kind == SqRedirTrap);
-  assign redirect_age = sq_ftq_age(redirect_i.ftq_idx, ftq_head_i, Cfg.FtqEntries);
 
-  // The redirect's outcome only matters to the FTQ and BPU
-  logic unused_redirect;
-  assign unused_redirect = ^{redirect_i.taken, redirect_i.target, redirect_i.keep};
 
   function automatic logic kill_uop(input sq_ftq_idx_t ftq_idx, input sq_offset_t offset);
-    logic [FtqIdxBits-1:0] age;
-    logic same_block;
-    logic past_offset;
-    age = sq_ftq_age(ftq_idx, ftq_head_i, Cfg.FtqEntries);
-    same_block = ftq_idx == redirect_i.ftq_idx;
-    past_offset = ($signed(offset) > $signed(redirect_i.offset)) ||
-        (kill_named && (offset == redirect_i.offset));
-    return (redirect_override && (age >= redirect_age)) ||
-        (redirect_backend && ((age > redirect_age) || (same_block && past_offset)));
+    return sq_squashes_inst(redirect_i, ftq_idx, offset, ftq_head_i, Cfg.FtqEntries);
   endfunction
 
   // Handshakes
