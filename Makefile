@@ -50,4 +50,4 @@ test:
 
 # Deliberate one-line faults of dv/mutants/table.tsv, each on a copy of the tree
 mutants:
-	MUTANT_OUT=$(BUILD_DIR)/mutants dv/mutants/run.sh --ci
+	MUTANT_OUT=$(abspath $(BUILD_DIR))/mutants dv/mutants/run.sh --ci

@@ -8,7 +8,7 @@ set -uo pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 table=${MUTANT_TABLE:-$here/table.tsv}
-out=${MUTANT_OUT:-$root/build/mutants}
+out=$(realpath -m "${MUTANT_OUT:-$root/build/mutants}")
 jobs=${MUTANT_JOBS:-$(nproc)}
 time_limit=${MUTANT_TIMEOUT:-500}
 started=$SECONDS
