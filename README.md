@@ -52,6 +52,7 @@ not built yet; see `doc/known_issues.rst`.
 |---|---|---|---|---|
 | flops outside SRAM macros | 20.2 Kbit | 11.6 Kbit | 48 / 24 Kbit | `make synth` |
 | setup slack at 2.5 ns, slow corner (synthesis estimate) | +62 ps | +5 ps | 0 | `make synth` |
+| blocks predicted per cycle on a micro-BTB loop; bubbles of an S2 override | 1; 2 | 1; 2 | 1 block per cycle | `make test` (BPU unit test) |
 | redirect penalty, instruction-cache hit, `penalty` rows (median, maximum) | 6, 6 cycles | 6, 7 cycles | 8 | `make test` |
 | delivery from the instruction cache, `loop_rvc` / `loop_full` | 98.4 / 48.4 % | 98.4 / 48.4 % | 90 % from the micro-op cache | `make test` |
 | conditional MPKI, `sort`: design, reference, gshare | 39.3, 37.8, 43.3 | 38.8, 37.8, 41.7 | within 5 %, at most 0.7 x gshare | `make test` |
@@ -72,9 +73,12 @@ make lint     # Verilator -Wall and slang on both builds
 make elab     # the synthesis tool reads both builds: no latch, loop, undriven or multiply driven net
 make test     # unit tests, then the top-level test list under Verilator and the team simulator
 make synth    # full-size synthesis and flop count
+make mutants  # the mutant table, each row on a copy of the tree
 ```
 
-`make test` closes with one line, `N passed, N failed`. The team's tools and their versions are
+`make test` closes with one line, `N passed, N failed`. `make mutants` applies each deliberate
+one-line fault of `dv/mutants/table.tsv` to a copy of the tree and runs the test named for it; all
+22 rows drawn so far are caught. The team's tools and their versions are
 described in `tools/README.rst`.
 
 ## Layout
