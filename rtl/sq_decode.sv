@@ -38,8 +38,6 @@ module sq_decode
   logic [DecodeWidth-1:0] kill_held;
   logic [DecodeWidth-1:0] kill_incoming;
 
-
-
   function automatic logic kill_inst(input sq_ftq_idx_t ftq_idx, input sq_offset_t offset);
     return sq_squashes_inst(redirect_i, ftq_idx, offset, ftq_head_i, Cfg.FtqEntries);
   endfunction

@@ -93,7 +93,6 @@ module sq_f2_reg
   assign out_data_o  = data_q;
   assign out_exc_o   = exc_q;
 
-
   a_handshake_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({valid_q, in_ready_o}))
   else $error("sq_f2_reg: unknown handshake");

@@ -199,7 +199,6 @@ module sq_fetch
   assign f2_exc_o = f1_state_q == F1Fault ? f1_exc_q : SqExcNone;
   assign fault_leaves = f2_valid_o && !f1_kill && f2_ready_i && f1_state_q == F1Fault;
 
-
   // Array read: the new block, or the block that stays in F1
   logic f1_reads;
 

@@ -51,8 +51,6 @@ module sq_uopq
 
   // Redirect kill, micro-op granular
 
-
-
   function automatic logic kill_uop(input sq_ftq_idx_t ftq_idx, input sq_offset_t offset);
     return sq_squashes_inst(redirect_i, ftq_idx, offset, ftq_head_i, Cfg.FtqEntries);
   endfunction
