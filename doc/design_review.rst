@@ -113,6 +113,30 @@ First review
      - The checkpoint read is addressed from the redirect port; no stage may be added.
      - redirect penalty measured in every top-level run (instruction-cache path today)
 
+Corner cases of the requirements
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - case
+     - covered by
+   * - a straddling instruction whose second half misses the ITLB, and whose second page faults
+     - ``straddle_sv39``, ``straddle_sv39_small`` (pages without execute permission, slow walks)
+   * - fence.i while the modified code is cached
+     - ``smc``, ``smc_small``; the micro-op cache half waits for that unit
+   * - a back-end redirect in the same cycle as a pre-decode redirect and a refill
+     - ``bigloop``, ``bigloop_small`` (code larger than the cache, more jumps than BTB entries);
+       an instrumented run of these rows counted 9 and 1 such cycles, and the cover point
+       ``c_redirects_meet_refill`` names the case
+   * - return-stack overflow in deep recursion, then a mispredict
+     - not built yet (return stack); ``recurse`` runs the program today
+   * - an update colliding with a prediction read in the same SRAM bank
+     - BTB and bimodal unit tests (R8); every loop at the top level
+   * - reset in mid-traffic with reads outstanding, and an access in the first cycle after
+     - ``reset``, ``reset_small``; fetch and FTQ unit tests
+
 Second review
 -------------
 

@@ -31,9 +31,6 @@ Targets
   been run. The timing figure is the synthesis tool's estimate (``make synth``).
 - Line and branch coverage and the formal proofs are not yet part of CI. The mutant table holds 22
   of its 30 rows; the other 8 are for the units not built yet.
-- No test forces a back-end redirect, a pre-decode redirect and a refill beat into one cycle. An
-  instrumented run of the whole top-level list saw the first two together often, but never with a
-  refill beat, because the test programs fit in the instruction cache.
 
 Weaknesses
 ----------

@@ -366,4 +366,9 @@ module sq_ifu
       ((uop_valid_o & (uop_valid_o + 1'b1)) == '0))
   else $error("sq_ifu: micro-op lanes are not packed from lane 0");
 
+  // Corner case of the test plan: both redirects and a refill beat in one cycle
+  c_redirects_meet_refill :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      redirect_valid_i && pd_redirect_q.valid && axi_r_valid_i && axi_r_ready_o);
+
 endmodule
