@@ -299,8 +299,8 @@ AXI4 read master
 ----------------
 
 Every read is one cache line of 64 bytes: ``len`` is 1 (3 in the small build), ``size`` is the
-full data width, ``burst`` is INCR from the line base, ``cache`` and ``prot`` are fixed (instruction,
-normal). IDs 0 to 3 are used, one per MSHR, so at most four reads are outstanding. Responses with
+full data width, ``burst`` is INCR from the line base, ``cache`` is 0b1111 (write-back, read and
+write allocate) and ``prot`` is 0b100 (instruction, secure, unprivileged). IDs 0 to 3 are used, one per MSHR, so at most four reads are outstanding. Responses with
 different IDs may come in any order. ``axi_r_ready_o`` may be low when the data array is busy. A
 response other than OKAY on any beat installs nothing, and a fetch that waits on that line gets an
 instruction access fault.
