@@ -54,21 +54,11 @@ module sq_bim
   localparam int unsigned RowWriteBits = $bits(bim_row_write_t);
   localparam int unsigned DataBits = (RowWriteBits > BranchPairBits) ? RowWriteBits : BranchPairBits;
 
-  // Reset sweep
-  logic sweep_q;
-  logic [RowBits-1:0] sweep_row_q;
+  // Reset sweep, walked by the update queue
+  logic sweep;
+  logic [RowBits-1:0] sweep_row;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sweep_q <= 1'b1;
-      sweep_row_q <= '0;
-    end else if (sweep_q) begin
-      sweep_row_q <= sweep_row_q + 1'b1;
-      if (sweep_row_q == RowBits'(Rows - 1)) sweep_q <= 1'b0;
-    end
-  end
-
-  assign busy_o = sweep_q;
+  assign busy_o = sweep;
 
   // No-change filter: skip a branch whose counter was strong in its outcome at prediction time.
   // Branches behind the block end are skipped too. The summary runs to the packet end, and such a
@@ -114,7 +104,7 @@ module sq_bim
 
   assign pred_bank = req_pc_i[PacketBits+:BankBits];
   assign pred_row  = req_pc_i[PacketBits+BankBits+:RowBits];
-  assign pred_want = req_valid_i && enable_i && !sweep_q;
+  assign pred_want = req_valid_i && enable_i && !sweep;
   assign pred_go   = pred_want && pred_grant;
 
   sq_pred_updq #(
@@ -125,7 +115,7 @@ module sq_bim
   ) u_updq (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .push_valid_i (update_send && !sweep_q),
+      .push_valid_i (update_send),
       .push_bank_i  (update_i.pc[PacketBits+:BankBits]),
       .push_row_i   (update_i.pc[PacketBits+BankBits+:RowBits]),
       .push_data_i  (DataBits'(update_branch)),
@@ -142,10 +132,12 @@ module sq_bim
       .rmw_bank_o   (rmw_bank),
       .rmw_data_o   (rmw_data),
       .rmw_wdata_i  (rmw_wdata),
-      .count_o      (queue_count)
+      .count_o      (queue_count),
+      .sweep_o      (sweep),
+      .sweep_row_o  (sweep_row)
   );
 
-  assign drop_o = queue_drop || (update_send && sweep_q);
+  assign drop_o = queue_drop;
 
   // Banks of P and H
   counter_row_t [Banks-1:0] p_rdata;
@@ -164,10 +156,10 @@ module sq_bim
 
     assign bank_pred_read[bank] = pred_go && pred_bank == BankBits'(bank);
     assign bank_update[bank] = issue_valid && issue_bank == BankBits'(bank);
-    assign addr = sweep_q ? sweep_row_q : (bank_update[bank] ? issue_row : pred_row);
-    assign write = sweep_q || (bank_update[bank] && issue_write);
-    assign h_req = sweep_q || bank_pred_read[bank] || bank_update[bank];
-    assign p_req = sweep_q || bank_pred_read[bank] ||
+    assign addr = sweep ? sweep_row : (bank_update[bank] ? issue_row : pred_row);
+    assign write = sweep || (bank_update[bank] && issue_write);
+    assign h_req = sweep || bank_pred_read[bank] || bank_update[bank];
+    assign p_req = sweep || bank_pred_read[bank] ||
         (bank_update[bank] && (!issue_write || issue_row_write.p_write));
 
     sq_sram_sp #(
@@ -178,7 +170,7 @@ module sq_bim
         .req_i  (p_req),
         .we_i   (write),
         .addr_i (addr),
-        .wdata_i(sweep_q ? '0 : issue_row_write.p),
+        .wdata_i(sweep ? '0 : issue_row_write.p),
         .rdata_o(p_rdata[bank])
     );
 
@@ -190,7 +182,7 @@ module sq_bim
         .req_i  (h_req),
         .we_i   (write),
         .addr_i (addr),
-        .wdata_i(sweep_q ? '0 : issue_row_write.h),
+        .wdata_i(sweep ? '0 : issue_row_write.h),
         .rdata_o(h_rdata[bank])
     );
   end
@@ -249,7 +241,7 @@ module sq_bim
 
   a_sweep_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sweep_q |-> bank_pred_read == '0 && bank_update == '0)
+      sweep |-> bank_pred_read == '0 && bank_update == '0)
   else $error("bimodal access during the reset sweep");
 
   a_rmw_data_known :
@@ -259,8 +251,7 @@ module sq_bim
   else $error("bimodal row read returned unknown data");
 
   a_drop_only_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      drop_o |-> sweep_q || queue_count == $bits(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drop_o |-> sweep || queue_count == $bits(
       queue_count
   )'(Cfg.UpdQueueDepth))
   else $error("bimodal update dropped with room in the queue");

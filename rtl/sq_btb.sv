@@ -60,21 +60,11 @@ module sq_btb
     return tag;
   endfunction
 
-  // Reset sweep
-  logic sweep_q;
-  logic [RowBits-1:0] sweep_row_q;
+  // Reset sweep, walked by the update queue
+  logic sweep;
+  logic [RowBits-1:0] sweep_row;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sweep_q <= 1'b1;
-      sweep_row_q <= '0;
-    end else if (sweep_q) begin
-      sweep_row_q <= sweep_row_q + 1'b1;
-      if (sweep_row_q == RowBits'(Rows - 1)) sweep_q <= 1'b0;
-    end
-  end
-
-  assign busy_o = sweep_q;
+  assign busy_o = sweep;
 
   // Update filter and entry build
   logic update_send;
@@ -152,7 +142,7 @@ module sq_btb
 
   assign pred_bank = req_pc_i[PacketBits+:BankBits];
   assign pred_row  = req_pc_i[PacketBits+BankBits+:RowBits];
-  assign pred_want = req_valid_i && enable_i && !sweep_q;
+  assign pred_want = req_valid_i && enable_i && !sweep;
   assign pred_go   = pred_want && pred_grant;
 
   sq_pred_updq #(
@@ -163,7 +153,7 @@ module sq_btb
   ) u_updq (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .push_valid_i (update_send && !sweep_q),
+      .push_valid_i (update_send),
       .push_bank_i  (update_i.pc[PacketBits+:BankBits]),
       .push_row_i   (update_i.pc[PacketBits+BankBits+:RowBits]),
       .push_data_i  (update_write),
@@ -180,10 +170,12 @@ module sq_btb
       .rmw_bank_o   (rmw_bank),
       .rmw_data_o   (rmw_data),
       .rmw_wdata_i  (rmw_data),
-      .count_o      (queue_count)
+      .count_o      (queue_count),
+      .sweep_o      (sweep),
+      .sweep_row_o  (sweep_row)
   );
 
-  assign drop_o = queue_drop || (update_send && sweep_q);
+  assign drop_o = queue_drop;
 
   // Banks, one SRAM per way
   sq_btb_entry_t [Banks-1:0][Ways-1:0] bank_rdata;
@@ -195,13 +187,13 @@ module sq_btb
 
     assign bank_pred_read[bank] = pred_go && pred_bank == BankBits'(bank);
     assign bank_update[bank] = issue_valid && issue_bank == BankBits'(bank);
-    assign addr = sweep_q ? sweep_row_q : (bank_update[bank] ? issue_row : pred_row);
+    assign addr = sweep ? sweep_row : (bank_update[bank] ? issue_row : pred_row);
 
     for (genvar way = 0; way < Ways; way++) begin : g_way
       logic req;
       logic [EntryBits-1:0] rdata;
 
-      assign req = sweep_q || bank_pred_read[bank] ||
+      assign req = sweep || bank_pred_read[bank] ||
           (bank_update[bank] && issue_data.way == WayBits'(way));
 
       sq_sram_sp #(
@@ -210,9 +202,9 @@ module sq_btb
       ) u_sram (
           .clk_i  (clk_i),
           .req_i  (req),
-          .we_i   (sweep_q || bank_update[bank]),
+          .we_i   (sweep || bank_update[bank]),
           .addr_i (addr),
-          .wdata_i(sweep_q ? '0 : issue_data.entry),
+          .wdata_i(sweep ? '0 : issue_data.entry),
           .rdata_o(rdata)
       );
 
@@ -292,7 +284,7 @@ module sq_btb
 
   a_sweep_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sweep_q |-> bank_pred_read == '0 && bank_update == '0)
+      sweep |-> bank_pred_read == '0 && bank_update == '0)
   else $error("BTB access during the reset sweep");
 
   a_plain_write :
@@ -301,8 +293,7 @@ module sq_btb
   else $error("BTB update queue asked for a read");
 
   a_drop_only_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      drop_o |-> sweep_q || queue_count == $bits(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drop_o |-> sweep || queue_count == $bits(
       queue_count
   )'(Cfg.UpdQueueDepth))
   else $error("BTB update dropped with room in the queue");
@@ -313,7 +304,7 @@ module sq_btb
   else $error("BTB prediction refused without an update on its bank");
 
   a_busy_no_resp :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_q |-> !pred_go)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sweep |-> !pred_go)
   else $error("BTB prediction read during the sweep");
 
   a_known :

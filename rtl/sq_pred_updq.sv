@@ -4,6 +4,8 @@
 // oldest entry whose bank the prediction does not read. Entries for one row stay in order because
 // an entry never issues while an older entry of the same row is queued. With Rmw set, an entry
 // first reads its row, takes the modified row from the array in the cycle after, then writes it.
+// After reset the queue also walks every row once for the array's clearing sweep, and drops the
+// updates that arrive meanwhile.
 module sq_pred_updq
   import sq_pkg::*;
 #(
@@ -43,7 +45,11 @@ module sq_pred_updq
     output logic [DataBits-1:0] rmw_data_o,
     input  logic [DataBits-1:0] rmw_wdata_i,
 
-    output logic [CountBits-1:0] count_o
+    output logic [CountBits-1:0] count_o,
+
+    // Reset sweep of the array, one row of every bank per cycle
+    output logic               sweep_o,
+    output logic [RowBits-1:0] sweep_row_o
 );
 
   localparam int unsigned MaxWait = Cfg.UpdMaxWait;
@@ -55,6 +61,23 @@ module sq_pred_updq
     StateReading = 2'd1,
     StateWrite   = 2'd2
   } entry_state_e;
+
+  // Reset sweep
+  logic sweep_q;
+  logic [RowBits-1:0] sweep_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_q <= 1'b1;
+      sweep_row_q <= '0;
+    end else if (sweep_q) begin
+      sweep_row_q <= sweep_row_q + 1'b1;
+      if (sweep_row_q == '1) sweep_q <= 1'b0;
+    end
+  end
+
+  assign sweep_o = sweep_q;
+  assign sweep_row_o = sweep_row_q;
 
   // Entry storage, slot 0 oldest
   logic [Depth-1:0] valid_q;
@@ -201,7 +224,7 @@ module sq_pred_updq
 
     // Push into the first free slot
     valid_d = mid_valid;
-    push_accept = push_valid_i && !mid_valid[Depth-1];
+    push_accept = push_valid_i && !sweep_q && !mid_valid[Depth-1];
     for (int unsigned slot = 0; slot < Depth; slot++) begin
       if (push_accept && !mid_valid[slot] && (slot == 0 || mid_valid[(slot>0)?slot-1 : 0])) begin
         valid_d[slot] = 1'b1;
@@ -264,8 +287,8 @@ module sq_pred_updq
 
   a_drop_only_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      push_drop_o |-> (count_o == CountBits'(Depth)) && !remove)
-  else $error("update dropped with a free queue slot");
+      push_drop_o |-> sweep_q || ((count_o == CountBits'(Depth)) && !remove))
+  else $error("update dropped with a free queue slot outside the sweep");
 
   a_same_row_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_valid_o |-> !older_same_row[sel])
