@@ -328,9 +328,9 @@ nothing and reads 0. The C header ``sw/sq_ifu_regs.h`` lists the same offsets.
    * - 0x008
      - CTRL
      - RW
-     - bit 0 micro-BTB enable, bit 1 BTB enable, bit 2 bimodal enable, all 1 after reset; bits 3 to
-       7 (TAGE, return stack, indirect predictor, micro-op cache, prefetch) are reserved, read 0 and
-       ignore writes until those units exist
+     - enables, all 1 after reset: bit 0 micro-BTB, bit 1 BTB, bit 2 bimodal, bit 3 TAGE, bit 4
+       return stack, bit 5 indirect predictor, bit 6 micro-op cache, bit 7 next-line prefetch;
+       other bits read 0
    * - 0x010
      - PERF_CTRL
      - RW
@@ -379,6 +379,15 @@ nothing and reads 0. The C header ``sw/sq_ifu_regs.h`` lists the same offsets.
      - CYCLES
      - RO
      - cycles since reset or the last clear
+
+A predictor whose enable bit is 0 makes no prediction reads and reports no hit, and goes on taking
+its commit updates, so it is trained when it is enabled again. Without the BTB or the micro-BTB the
+blocks run to their packet ends. Without the bimodal arrays the base direction is not taken.
+Without TAGE every conditional direction comes from the base. Without the return stack a return
+takes the BTB's target, and the stack goes on being pushed, popped and restored. Without the
+indirect predictor an indirect jump takes the BTB's target. A disabled micro-op cache hits on no
+lookup and fills nothing, and disabled prefetch makes no request. A change of an enable bit takes
+effect for the blocks that S0 or F0 takes after the write.
 
 Counters are 48 bits wide, read zero-extended and wrap. A write to PERF_CTRL with the clear bit
 and an event in the same cycle leaves the counter at 0.

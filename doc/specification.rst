@@ -56,14 +56,24 @@ configuration and the bus types.
    * - predictor array banks, update queue depth, update wait limit
      - 4, 4, 8 cycles
      - 4, 4, 8 cycles
+   * - TAGE tagged tables, history lengths
+     - 6 tables of 1024 rows: 8, 19, 46, 111, 266, 640
+     - 4 tables of 512 rows: 8, 20, 51, 128
+   * - global history buffer
+     - 1024 bits
+     - 256 bits
+   * - indirect predictor
+     - 3 tables x 256, histories of tables 1, 3, 5
+     - 3 tables x 128, histories of tables 1, 2, 3
+   * - return stack
+     - 32 entries
+     - 16 entries
    * - virtual, physical address
      - 48, 56 bits
      - 48, 56 bits
 
-TAGE (six tables with histories of 8 to 640 bits, four tables up to 128 bits in the small build),
-the return stack (32 and 16 entries), the indirect predictor (three tables of 256 and 128), the
-micro-op cache (2048 and 512 micro-ops) and next-line prefetch are specified below as later work.
-Their configuration fields are already in ``sq_cfg_t``.
+The micro-op cache (2048 and 512 micro-ops) and next-line prefetch are specified below as later
+work. Their configuration fields are already in ``sq_cfg_t``.
 
 Fetch blocks
 ------------
@@ -130,16 +140,21 @@ Prediction pipeline
    * - stage
      - work
    * - S0
-     - PC register. The micro-BTB is searched and the next PC is chosen in the same cycle. Read
-       requests go to the BTB and both bimodal arrays. The block is allocated in the FTQ, and when
-       the FTQ holds no unfetched block it enters F0 in the same cycle.
+     - PC register. The micro-BTB is searched and the next PC is chosen in the same cycle, with a
+       return's target from the return stack. The history takes the micro-BTB's conditional
+       outcomes and the return stack its call or return. Read requests go to the BTB, both bimodal
+       arrays, the TAGE tables and the indirect tables, hashed from the PC and the history before
+       the block. The block is allocated in the FTQ, and when the FTQ holds no unfetched block it
+       enters F0 in the same cycle.
    * - S1
-     - SRAM data out and BTB tag compare, registered.
+     - SRAM data out, tag compares of the BTB, TAGE and indirect tables, registered.
    * - S2
-     - Final prediction from the BTB and the bimodal P bits. If the final next PC, end offset, taken
-       bit or branch slots differ from S0's, S2 overrides: S0 and S1 are squashed and the new PC
-       enters S0 in the next cycle, which costs two bubbles. The FTQ entry is rewritten with the
-       final prediction and the metadata is written to SRAM.
+     - Final prediction: BTB branches, directions from TAGE, targets from the BTB, the return
+       stack or the indirect predictor. If the final next PC, end offset, taken bit, branch slots
+       or history bits differ from S0's, S2 overrides: S0 and S1 are squashed, history and return
+       stack are rebuilt from the block's checkpoint with S2's outcome, and the new PC enters S0 in
+       the next cycle, which costs two bubbles. The FTQ entry is rewritten with the final
+       prediction and the metadata, checkpoint included, is written to SRAM.
 
 The micro-BTB holds block entries like the main BTB: a partial tag of the packet address, the cut
 bit and two slots with offset, kind, stored target and a two-bit counter for conditional slots. A
@@ -152,14 +167,130 @@ tag folds the packet address above the set index and carries the block's start h
 bits, so that blocks starting at different halfwords of one packet have entries of their own and a
 block entered mid-packet never overwrites the branches of the block before it. The micro-BTB tags
 its entries the same way. A hit needs a matching tag and at least one valid slot. In S2 a BTB
-hit gives up to two branches. Conditional branches take their direction from the bimodal P bit at
-their slot offset. Jumps, calls, returns and indirect jumps are taken with the stored target until
-the return stack and the indirect predictor exist. A false hit is repaired at pre-decode.
+hit gives up to two branches. Conditional branches take their direction from TAGE, whose base is
+the bimodal P bit at the slot offset. Jumps and calls are taken with the stored target, returns
+with the return stack's top, and indirect jumps (Ind, IndCall) with the indirect predictor's
+target, or the stored one when it misses. A false hit is repaired at pre-decode.
 
 The bimodal predictor holds a split two-bit counter per packet row and halfword position. The P bit
 is the predicted direction, the H bit the last outcome, and the counter is weak when H differs from
 P. An update with outcome t sets H to t, and sets P to t when the prediction was wrong and the
 counter was weak. Both arrays start at zero (strongly not taken).
+
+Direction predictor
+-------------------
+
+TAGE predicts the directions of a block's two BTB slots. Its base is the bimodal predictor, and
+its tagged tables (numbered 0 to T-1 from the shortest history) hold rows of two slots that match
+the BTB's slot 0 and slot 1. Each slot holds a 12-bit tag, a signed three-bit counter (-4 to 3,
+taken when at least 0) and a useful bit. A row is 32 bits, one SRAM word.
+
+Let ``a`` be bits 47 to 1 of the block's start PC, and ``fold_W(x)`` the XOR of the W-bit chunks of
+``x`` (bit ``i`` of ``x`` goes to bit ``i mod W``). With ``I`` index bits (10 large, 9 small) table
+``t`` uses::
+
+    index_t = fold_I(a) ^ F_idx[t]
+    tag_t   = fold_12(a >> I) ^ F_tag0[t] ^ (F_tag1[t] << 1)     (12 bits)
+    bank    = index_t[1:0], row in the bank = index_t[I-1:2]
+
+where the folds are taken from the history before the block (next section).
+
+For each slot the provider is the longest table whose tag matches, and the alternate is the next
+longest match below it, or the base when there is none. A provider entry is new when its counter
+is 0 or -1 and its useful bit is clear. The slot's direction is the provider's, except that a new
+provider gives way to the alternate while the global use-alternate counter (signed four bits,
+reset to 0) is at least 0. Without a provider the base decides. The metadata keeps, per slot, the
+provider, its counter and useful bit, the provider and alternate directions, the direction used,
+and the tables whose entry had a clear useful bit.
+
+A committed block updates TAGE for each slot ``s`` whose pre-decoded CFI is a conditional branch
+at or before the block's end, when slot ``s`` was predicted at the same offset (otherwise the slot
+was predicted for another branch, and only the base learns). With outcome ``o``:
+
+- A new provider whose direction differs from the alternate moves the use-alternate counter up
+  when the alternate was right and down when it was wrong, saturating.
+- The provider's counter moves toward ``o``, saturating. When the provider's and the alternate's
+  directions differ, its useful bit is set if the provider was right and cleared if not.
+- When the direction used was wrong and the provider is not the last table, one entry is
+  allocated: in the shortest table above the provider (any table without one) whose useful bit was
+  clear at prediction, with the new tag, counter 0 for taken or -1 for not taken, and useful bit
+  clear. If no such table exists, the useful bit of slot ``s`` is cleared in every table above the
+  provider.
+- Every 2^14 committed blocks that update TAGE, every useful bit of every table is cleared.
+
+A table's entry is changed by a read-modify-write of its row through the table's update queue. The
+write keeps the other slot as read. A provider whose tag no longer matches at the read is left
+alone, and an allocation writes whatever the row held. The base bimodal arrays learn from every
+conditional branch, as described above.
+
+Global history
+--------------
+
+The global history is the sequence of conditional-branch outcomes along the predicted path, one bit
+per branch (1 taken), newest first. A block contributes the conditional branches among its CFIs
+up to its end, in program order, at most two bits. The design keeps it in a circular buffer of
+1024 bits (256 small) with a pointer that advances by the number of bits added, so no in-flight
+block's bits are overwritten.
+
+Each TAGE table keeps three folds of its newest ``L`` bits (``L`` its history length), of widths
+``I``, 12 and 11. The fold of ``L`` bits ``h[0]`` (newest) to ``h[L-1]`` into ``W`` bits is the XOR
+over ``i`` of ``h[i]`` placed at bit ``i mod W``, so adding a bit ``b`` turns a fold ``f`` into
+``rotl1(f) ^ b ^ (h[L-1] << (L mod W))``, where ``h[L-1]`` is the bit that leaves the window. The
+history before the first block after reset is all zeros, and so are the folds.
+
+A block's checkpoint is the pointer and every fold before the block. In S0 the history takes the
+bits of the micro-BTB's prediction. At an override, the history is set to the block's checkpoint
+with S2's bits added. At a pre-decode or back-end redirect naming block ``k``, it is set to ``k``'s
+checkpoint with ``k``'s corrected bits added: the conditional branches of its pre-decode summary
+at or before its corrected end, each not taken except a taken branch at the end. The restored folds
+feed the index of the first block after the redirect. The return stack is restored in the same way.
+
+Pre-decode keeps the history exact: a block whose conditional branches up to the predicted end
+are not the predicted conditional slots (in number, and each outcome bit) is redirected with its
+predicted end, outcome and target unchanged, so that the history is restored with the right bits.
+
+Return stack
+------------
+
+The return stack has 32 entries (16 small) of 47-bit return addresses, a top pointer and a depth
+that counts valid entries up to the size. A push advances the pointer (wrapping), writes the entry
+there and raises the depth unless it is full, so an overflow overwrites the oldest entry. A pop
+moves the pointer back and lowers the depth unless it is zero. A block applies at most one
+action, from the kind of its taken end: Call and IndCall push, Ret pops, RetCall pops and then
+pushes. The pushed address is the halfword after the call, ``packet base + 2 x (slot offset + 1)``.
+
+A return is predicted with the top entry when the depth is not zero, else with the BTB's target.
+RetCall takes the top entry before its push. The micro-BTB's return takes the top in S0, and S2
+compares it with the final prediction like any target.
+
+A block's checkpoint is the pointer, the depth and the top entry before the block. A restore (at
+an override, a pre-decode or a back-end redirect of block ``k``) sets the pointer and depth, writes
+the top entry back at the pointer, and then applies ``k``'s corrected action. Entries below the top
+that a wrong path overwrote stay overwritten. Unpredicted returns and indirect jumps are left to
+the back end, and pre-decode raises no redirect for them.
+
+Indirect predictor
+------------------
+
+The indirect predictor has three tagged tables of 256 entries (128 small), each bound to the folds
+of one TAGE table (tables 1, 3 and 5 large, 1, 2 and 3 small). An entry holds a valid bit, a 10-bit
+tag, a two-bit confidence counter and a 47-bit target. With ``J`` index bits (8 large, 7 small)
+and the bound table ``m``::
+
+    index = fold_J(a) ^ fold_J(F_idx[m])
+    tag   = fold_10(a >> J) ^ fold_10(F_tag0[m])
+    bank  = index[1:0]
+
+A block whose predicted taken end is Ind or IndCall takes the target of the longest table with a
+valid matching entry, else the BTB's. When the committed block's taken end is Ind or IndCall, with
+its committed target:
+
+- a provider with the right target raises its counter; with a wrong target it lowers a non-zero
+  counter, or replaces the target when the counter is 0;
+- when the predicted target was wrong, one entry is allocated in the shortest table above the
+  provider whose entry was invalid or had counter 0 at prediction, with counter 0.
+
+A row holds one entry, so every indirect update is a plain write built from the metadata.
 
 Predictor arrays and updates
 ----------------------------
@@ -173,9 +304,15 @@ would change nothing, judged from the prediction-time values in the block's meta
 The rest enter a small queue per array. A queued update is a read-modify-write of one row, or a
 plain write where the row holds one entry and the update has all of it. It issues in a cycle in
 which prediction does not read its bank. Updates to different rows issue out of order and updates
-to one row stay in order. An update that has waited eight cycles takes its bank for one cycle, and
-the prediction read of that array in that cycle sees a miss. An update that meets a full queue is
-dropped and counted in UPDATE_DROP.
+to one row stay in order. A queue issues to every bank that the prediction read of the cycle does
+not use, one entry per bank, so a read-modify-write queue retires one update per cycle when
+consecutive updates go to banks that prediction is not reading. An update that has waited eight
+cycles takes its bank for one cycle, and the prediction read of that array in that cycle sees a
+miss. An update that meets a full queue is dropped and counted in UPDATE_DROP. Each TAGE table
+and the indirect predictor have their own queue, and the bimodal arrays and the BTB one each.
+
+A loop of blocks in consecutive packets, each with a branch whose counter every update changes,
+spreads the updates of the bimodal arrays over all banks, and its queue drops none of them.
 
 The pre-decode summary runs from the block's start to its packet end, so it can list a CFI behind
 the block's taken end. Such a CFI was not executed: it enters the BTB entry but trains no counter.
@@ -196,7 +333,11 @@ allocation. Flops hold the start PC, the prediction, the pre-decode summary writ
 whether the block was corrected by a redirect. Each flop field is a separate array of at most
 4,096 bits. Metadata goes to an SRAM of two single-port banks by entry parity, written at S2 and
 read for the commit update. A redirect's read of that SRAM has the first claim on a bank, then the
-S2 write, then the commit read.
+S2 write, then the commit read. The metadata holds the block's history and return-stack checkpoint.
+A back-end or pre-decode redirect reads the checkpoint of the block it names in the cycle it is
+broadcast, addressed from the redirect itself, and the restored history reaches the index of the
+target block in the next cycle. A redirect that names the block in S2, or a block whose metadata
+write is still waiting, takes its checkpoint from that write.
 
 The predicted next PC of a block is the start PC of the following entry. The youngest entry has no
 following entry, so the S0 PC stands in for it, both on the PC read port and in the fetch request.
@@ -284,8 +425,11 @@ cycle of the mismatch that squashes the block also drops its pending pre-decode 
      - same end, taken, to the computed target
    * - a third CFI after the second within the predicted range
      - end cut after the second CFI
+   * - the conditional branches up to the predicted end differ from the predicted conditional
+       slots in number or outcome bits
+     - same end, outcome and target; only history and return stack are restored
 
-Returns and indirect jumps are not checked at pre-decode until the return stack exists.
+Returns and indirect jumps are not checked at pre-decode.
 
 The decoder covers RV64I, M, A, F, D, Zicsr and Zifencei with the compressed forms, and fuses
 lui and addi, and auipc and jalr, in adjacent lanes of one block. The micro-op classes and the
@@ -379,15 +523,21 @@ Targets and how they are measured
      - under 48 Kbit large and 24 Kbit small
      - ``make synth``
 
+The gshare of equal storage has as many two-bit counters as fit, rounded down to a power of two,
+in the bits of the design's conditional predictor: the bimodal P and H arrays and every TAGE
+table's tags, counters and useful bits (212,992 bits large, 73,728 small, so 65,536 and 32,768
+counters). It is indexed by the branch's halfword address XOR the newest history bits, one per
+conditional branch, and updated at once. Branch-heavy programs whose branches follow random data
+are reported but do not carry the gshare ratio, because no history predicts them.
+
 Loops whose blocks average fewer than 7.2 micro-ops cannot reach the delivery target at one block
 per cycle, because one block is delivered per cycle.
 
 Later work
 ----------
 
-The following units are specified by the architecture plan and are not built yet: TAGE with its
-folded-history checkpoints, the return stack, the micro-op cache with its inclusion rules, the
-indirect predictor and next-line prefetch. The rules below are part of their specification and
+The micro-op cache with its inclusion rules and next-line prefetch are specified by the
+architecture plan and are not built yet. The rules below are part of their specification and
 come from the design review.
 
 - A micro-op cache line stores the pre-decode summary of its block. On a hit it is written to the

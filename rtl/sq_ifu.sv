@@ -124,6 +124,11 @@ module sq_ifu
   logic ubtb_enable;
   logic btb_enable;
   logic bim_enable;
+  logic tage_enable;
+  logic ras_enable;
+  logic ind_enable;
+  logic uopc_enable;
+  logic prefetch_enable;
   logic update_drop;
   logic icache_miss;
   logic itlb_miss;
@@ -352,8 +357,17 @@ module sq_ifu
       .perf_i       (perf),
       .ubtb_enable_o(ubtb_enable),
       .btb_enable_o (btb_enable),
-      .bim_enable_o (bim_enable)
+      .bim_enable_o (bim_enable),
+      .tage_enable_o(tage_enable),
+      .ras_enable_o (ras_enable),
+      .ind_enable_o (ind_enable),
+      .uopc_enable_o(uopc_enable),
+      .prefetch_enable_o(prefetch_enable)
   );
+
+  // Enables of the units that are not built yet
+  logic unused_enables;
+  assign unused_enables = ^{tage_enable, ras_enable, ind_enable, uopc_enable, prefetch_enable};
 
   // Port behaviour in reset
   a_quiet_in_reset :

@@ -19,6 +19,16 @@ package sq_pkg;
   localparam int unsigned RegDataBits = 64;
   localparam int unsigned UbtbTagBits = 16;
   localparam int unsigned BtbTagBits = 12;
+  localparam int unsigned MaxTageTables = 6;
+  localparam int unsigned MaxTageIdxBits = 10;
+  localparam int unsigned TageTagBits = 12;
+  localparam int unsigned TageCtrBits = 3;
+  localparam int unsigned GhistPtrBits = 10;
+  localparam int unsigned IndTables = 3;
+  localparam int unsigned IndTagBits = 10;
+  localparam int unsigned IndCtrBits = 2;
+  localparam int unsigned RasPtrBits = 5;
+  localparam int unsigned TageAgeBits = 14;
 
   // Build configuration
   typedef struct packed {
@@ -30,6 +40,8 @@ package sq_pkg;
     int unsigned BimRows;
     int unsigned TageTables;
     int unsigned TageRows;
+    logic [MaxTageTables-1:0][15:0] TageHist;
+    logic [IndTables-1:0][3:0] IndHistTable;
     int unsigned IndirectEntries;
     int unsigned RasEntries;
     int unsigned GhistBits;
@@ -56,6 +68,8 @@ package sq_pkg;
       BimRows: 512,
       TageTables: 6,
       TageRows: 1024,
+      TageHist: {16'd640, 16'd266, 16'd111, 16'd46, 16'd19, 16'd8},
+      IndHistTable: {4'd5, 4'd3, 4'd1},
       IndirectEntries: 256,
       RasEntries: 32,
       GhistBits: 1024,
@@ -82,6 +96,8 @@ package sq_pkg;
       BimRows: 512,
       TageTables: 4,
       TageRows: 512,
+      TageHist: {16'd0, 16'd0, 16'd128, 16'd51, 16'd20, 16'd8},
+      IndHistTable: {4'd3, 4'd2, 4'd1},
       IndirectEntries: 128,
       RasEntries: 16,
       GhistBits: 256,
@@ -308,10 +324,70 @@ package sq_pkg;
     logic [4:0] index;
   } sq_ubtb_meta_t;
 
+  // TAGE prediction of one branch slot, as the commit update needs it; provider 0 is none
+  typedef struct packed {
+    logic [2:0] provider;
+    logic signed [TageCtrBits-1:0] ctr;
+    logic useful;
+    logic provider_taken;
+    logic alt_taken;
+    logic used_alt;
+    logic taken;
+    logic [MaxTageTables-1:0] free;
+  } sq_tage_slot_meta_t;
+
+  typedef sq_tage_slot_meta_t [1:0] sq_tage_meta_t;
+
+  // Indirect prediction; provider 0 is none
+  typedef struct packed {
+    logic [1:0] provider;
+    logic [IndCtrBits-1:0] ctr;
+    logic [IndTables-1:0] free;
+  } sq_ind_meta_t;
+
+  // History checkpoint: buffer pointer and every table's folds, before the block. Tables past
+  // Cfg.TageTables and index bits past the build's row count are zero.
+  typedef struct packed {
+    logic [GhistPtrBits-1:0] ptr;
+    logic [MaxTageTables-1:0][MaxTageIdxBits-1:0] idx;
+    logic [MaxTageTables-1:0][TageTagBits-1:0] tag0;
+    logic [MaxTageTables-1:0][TageTagBits-2:0] tag1;
+  } sq_hist_cp_t;
+
+  // History bits of one block, oldest in bit 0
+  typedef struct packed {
+    logic [1:0] count;
+    logic [1:0] bits;
+  } sq_hist_bits_t;
+
+  // Return-stack checkpoint: top pointer, valid depth and top entry, before the block
+  typedef struct packed {
+    logic [RasPtrBits-1:0] ptr;
+    logic [RasPtrBits:0] depth;
+    logic [VaddrBits-2:0] top;
+  } sq_ras_cp_t;
+
+  typedef enum logic [1:0] {
+    SqRasNone = 2'd0,
+    SqRasPush = 2'd1,
+    SqRasPop = 2'd2,
+    SqRasPopPush = 2'd3
+  } sq_ras_op_e;
+
+  // Return-stack action of one block: the op of its taken end, and the return address to push
+  typedef struct packed {
+    sq_ras_op_e op;
+    logic [VaddrBits-2:0] push;
+  } sq_ras_act_t;
+
   typedef struct packed {
     sq_btb_meta_t  btb;
     sq_bim_meta_t  bim;
     sq_ubtb_meta_t ubtb;
+    sq_tage_meta_t tage;
+    sq_ind_meta_t  ind;
+    sq_hist_cp_t   hist;
+    sq_ras_cp_t    ras;
   } sq_pred_meta_t;
 
   // Stored form of a branch target
@@ -464,6 +540,27 @@ package sq_pkg;
   function automatic logic [FtqIdxBits-1:0] sq_ftq_next(input logic [FtqIdxBits-1:0] idx,
                                                         input int unsigned entries);
     return (idx == FtqIdxBits'(entries - 1)) ? '0 : idx + 1'b1;
+  endfunction
+
+  // Return-stack op of a taken CFI kind
+  function automatic sq_ras_op_e sq_ras_op(input sq_cfi_e kind);
+    unique case (kind)
+      SqCfiCall, SqCfiIndCall: return SqRasPush;
+      SqCfiRet: return SqRasPop;
+      SqCfiRetCall: return SqRasPopPush;
+      default: return SqRasNone;
+    endcase
+  endfunction
+
+  // XOR of the Width-bit chunks of a halfword address, for predictor indices and tags
+  function automatic logic [15:0] sq_chunk_fold(input logic [VaddrBits-2:0] value,
+                                               input int unsigned width);
+    logic [15:0] result;
+    result = '0;
+    for (int unsigned bit_index = 0; bit_index < VaddrBits - 1; bit_index++) begin
+      result[bit_index%width] = result[bit_index%width] ^ value[bit_index];
+    end
+    return result;
   endfunction
 
   // Expand a stored target against the start PC of its block

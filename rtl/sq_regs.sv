@@ -1,6 +1,6 @@
 // Register block: predictor enables and performance counters.
 // A request is always taken outside reset and answered in the next cycle. Counters are 48 bits
-// and wrap; reserved enable bits read as zero until their units exist.
+// and wrap.
 module sq_regs
   import sq_pkg::*;
 #(
@@ -17,7 +17,12 @@ module sq_regs
     input  sq_perf_t perf_i,
     output logic     ubtb_enable_o,
     output logic     btb_enable_o,
-    output logic     bim_enable_o
+    output logic     bim_enable_o,
+    output logic     tage_enable_o,
+    output logic     ras_enable_o,
+    output logic     ind_enable_o,
+    output logic     uopc_enable_o,
+    output logic     prefetch_enable_o
 );
 
   localparam int unsigned CounterBits = 48;
@@ -44,7 +49,7 @@ module sq_regs
   localparam int unsigned CntUops = 9;
   localparam int unsigned CntCycles = 10;
 
-  localparam int unsigned CtrlBits = 3;
+  localparam int unsigned CtrlBits = 8;
 
   logic [CtrlBits-1:0] ctrl_q;
   logic freeze_q;
@@ -166,6 +171,11 @@ module sq_regs
   assign ubtb_enable_o = ctrl_q[0];
   assign btb_enable_o  = ctrl_q[1];
   assign bim_enable_o  = ctrl_q[2];
+  assign tage_enable_o = ctrl_q[3];
+  assign ras_enable_o  = ctrl_q[4];
+  assign ind_enable_o  = ctrl_q[5];
+  assign uopc_enable_o = ctrl_q[6];
+  assign prefetch_enable_o = ctrl_q[7];
 
   a_rsp_follows_req :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i |=> rsp_valid_o)

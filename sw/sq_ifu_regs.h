@@ -27,7 +27,7 @@
 #define SQ_IFU_ID_FETCH_BYTES_MASK  0xffu
 #define SQ_IFU_ID_DECODE_WIDTH_MASK 0xffu
 
-/* CTRL bits; bits 3 to 7 are reserved and read as zero */
+/* CTRL bits, all set after reset */
 #define SQ_IFU_CTRL_UBTB_EN         (1u << 0)
 #define SQ_IFU_CTRL_BTB_EN          (1u << 1)
 #define SQ_IFU_CTRL_BIM_EN          (1u << 2)
