@@ -43,8 +43,8 @@ tool-synth-%:
 tool-sim:
 	$(POPPY) sim -f $(SIM_FILES) --top $(SIM_TOP) --seed $(SEED) $(SIM_ARGS)
 
-# The top-level list under the team simulator
+# The rows of the top-level list tagged +team_sim under the team simulator
 .PHONY: tool-top-sim
 tool-top-sim:
-	DV_OUT=$(BUILD_DIR)/dv RUN_TARGET="-f tools/sim.mk poppy-run" BUILD_SIM=0 \
+	DV_OUT=$(BUILD_DIR)/dv RUN_TARGET="-f tools/sim.mk poppy-run" BUILD_SIM=0 ROW_TAG=+team_sim \
 		dv/run_top.sh $(BUILD_DIR)/dv-team
