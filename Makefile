@@ -35,7 +35,7 @@ unit:
 top:
 	dv/run_top.sh $(BUILD_DIR)/dv
 
-# Unit tests, then the top-level list under Verilator and under the team simulator, one count
+# Unit tests, the top-level list under Verilator and its tagged rows under the team simulator
 test:
 	@status=0; \
 	dv/run_unit.sh $(BUILD_DIR)/unit || status=1; \

@@ -123,17 +123,22 @@ Corner cases of the requirements
    * - case
      - covered by
    * - a straddling instruction whose second half misses the ITLB, and whose second page faults
-     - ``straddle_sv39``, ``straddle_sv39_small`` (pages without execute permission, slow walks)
+     - ``straddle_sv39``, ``straddle_sv39_small`` (pages without execute permission, slow walks),
+       which must count ``straddle_itlb_miss``; ``straddle_nx``, ``straddle_nx_small`` (every
+       code page revoked at first), which must also count ``straddle_fault``
    * - fence.i while the modified code is cached
-     - ``smc``, ``smc_small``; the micro-op cache half waits for that unit
+     - ``smc``, ``smc_small``; the micro-op cache half waits for that unit and its counter
+       ``fence_i_uop_cache``
    * - a back-end redirect in the same cycle as a pre-decode redirect and a refill
      - ``bigloop``, ``bigloop_small`` (code larger than the cache, more jumps than BTB entries);
-       an instrumented run of these rows counted 9 and 1 such cycles, and the cover point
-       ``c_redirects_meet_refill`` names the case
+       they must count ``redirects_meet_refill``, the cycles of the cover point
+       ``c_redirects_meet_refill`` (9 and 1 today)
    * - return-stack overflow in deep recursion, then a mispredict
-     - not built yet (return stack); ``recurse`` runs the program today
+     - not built yet (return stack, counter ``ras_overflow_mispredict``); ``recurse`` runs the
+       program today
    * - an update colliding with a prediction read in the same SRAM bank
-     - BTB and bimodal unit tests (R8); every loop at the top level
+     - BTB and bimodal unit tests (R8); ``sort``, ``sort_small``, ``backpressure`` and
+       ``backpressure_small``, which must count ``update_meets_read``
    * - reset in mid-traffic with reads outstanding, and an access in the first cycle after
      - ``reset``, ``reset_small``; fetch and FTQ unit tests
 

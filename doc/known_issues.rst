@@ -47,6 +47,3 @@ Weaknesses
   FTQ's own scoreboard assertion.
 - ``verilator -Wall`` is not clean on the testbench sources (unused class members, blocking
   assignments in models, width expansion). Lint runs clean on the shipped RTL of both builds.
-- The ``bigloop`` rows hit a back-end redirect, a pre-decode redirect and a refill beat in one cycle
-  (an instrumented run counted 9 and 1 such cycles), but nothing fails if a change stops them from
-  hitting it, because the cover point ``c_redirects_meet_refill`` is not counted in CI yet.

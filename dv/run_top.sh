@@ -3,7 +3,8 @@
 # parallel. Usage: run_top.sh OUT_DIR [NAME...]. Closes with 'N passed, N failed'.
 # RUN_TARGET gives the make words that run one row (default: the Verilator testbench), and
 # BUILD_SIM=0 skips the Verilator build for a simulator that compiles as it runs. DV_OUT, when
-# set, holds the programs and traces that OUT_DIR would otherwise hold.
+# set, holds the programs and traces that OUT_DIR would otherwise hold. ROW_TAG, when set, keeps
+# only the rows that carry that word among their knobs.
 set -uo pipefail
 out=$(realpath -m "$1")
 shift
@@ -11,10 +12,33 @@ list=dv/tests/list
 jobs=${JOBS:-$(nproc)}
 run_target=${RUN_TARGET:-run}
 build_sim=${BUILD_SIM:-1}
+row_tag=${ROW_TAG:-}
 dvout=$(realpath -m "${DV_OUT:-$out}")
 mkdir -p "$out" "$dvout"
 
-rows=$(awk '!/^#/ && NF >= 4 { print $1, $2, $3 }' "$list")
+all_rows=$(awk '!/^#/ && NF >= 4 { print $1, $2, $3 }' "$list")
+rows=$all_rows
+
+# A tagged subset must keep a row of every program and every build of the list, so that a new
+# program fails here until one of its rows is tagged
+if [ -n "$row_tag" ]; then
+  rows=$(awk -v tag="$row_tag" '!/^#/ && NF >= 4 {
+    for (i = 5; i <= NF; i++) if ($i == tag) { print $1, $2, $3; break } }' "$list")
+  : >"$out/results.txt"
+  for column in 2:program 3:build; do
+    for value in $(awk -v c="${column%:*}" '{ print $c }' <<<"$all_rows" | sort -u); do
+      awk -v c="${column%:*}" '{ print $c }' <<<"$rows" | grep -qx "$value" ||
+        echo "FAIL subset: no row of ${column#*:} $value is tagged $row_tag in $list" \
+          >>"$out/results.txt"
+    done
+  done
+  if [ -s "$out/results.txt" ]; then
+    cat "$out/results.txt"
+    echo "top: 0 passed, $(wc -l <"$out/results.txt") failed"
+    exit 1
+  fi
+fi
+
 if [ $# -gt 0 ]; then
   rows=$(grep -wE "^($(IFS='|'; echo "$*"))" <<<"$rows")
 fi

@@ -1,7 +1,13 @@
 dv/ref/sq_ref_pkg.sv
 dv/tb/sq_tb_pkg.sv
+dv/tb/sq_tb_cover_pkg.sv
 dv/tb/sq_tb_axi_mem.sv
 dv/tb/sq_tb_walker.sv
 dv/tb/sq_tb_backend.sv
 dv/tb/sq_tb_regs.sv
+dv/tb/sq_tb_cover_fetch.sv
+dv/tb/sq_tb_cover_predecode.sv
+dv/tb/sq_tb_cover_redirects.sv
+dv/tb/sq_tb_cover_updq.sv
+dv/tb/sq_tb_cover_bind.sv
 dv/tb/tb.sv

@@ -79,11 +79,11 @@ module sq_tb_regs
   // Checks of the register map after reset
   task automatic check_map(int unsigned fetch_bytes, int unsigned decode_width);
     expect_read(RegId, id_value(fetch_bytes, decode_width), 0);
-    expect_read(RegCtrl, 64'h7, 0);
-    expect_write(RegCtrl, 64'hff, 0);
-    expect_read(RegCtrl, 64'h7, 0);
-    expect_write(RegCtrl, 64'(knobs.ctrl & 7), 0);
-    expect_read(RegCtrl, 64'(knobs.ctrl & 7), 0);
+    expect_read(RegCtrl, 64'hff, 0);
+    expect_write(RegCtrl, 64'h1ff, 0);
+    expect_read(RegCtrl, 64'hff, 0);
+    expect_write(RegCtrl, 64'(knobs.ctrl & 8'hff), 0);
+    expect_read(RegCtrl, 64'(knobs.ctrl & 8'hff), 0);
     expect_read(RegPerfCtrl, 64'h0, 0);
     expect_read(12'h200, 64'h0, 1);
     expect_read(12'h00c, 64'h0, 1);

@@ -353,6 +353,7 @@ module tb;
     repeat (20) @(posedge clk);
     check_counters();
     report();
+    sq_tb_cover_pkg::sq_tb_cover_check(knobs.make_target);
     if (error_count != 0) begin
       $error("SQ-TB: FAIL test %s with %0d errors", knobs.test_name, error_count);
       $fatal(1, "SQ-TB: test failed");

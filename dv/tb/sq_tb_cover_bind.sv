@@ -1,0 +1,36 @@
+// Corner-case monitors, bound to unit ports so that they follow the units wherever they are placed
+
+bind sq_fetch sq_tb_cover_fetch u_cover_fetch (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .tlb_req_fire_i(tlb_req_valid_o && tlb_req_ready_i),
+    .tlb_req_vpn_i (tlb_req_o.vpn),
+    .f1_leaves_i   (f2_valid_o && f2_ready_i),
+    .f1_block_i    (f2_block_o)
+);
+
+bind sq_predecode sq_tb_cover_predecode u_cover_predecode (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .blk_valid_i   (blk_valid_o),
+    .blk_idx_i     (blk_idx_o),
+    .blk_pending_i (blk_mask_o[0]),
+    .blk_start_pc_i(f2_block_i.start_pc),
+    .blk_exc_i     (blk_exc_o)
+);
+
+// The registered pre-decode redirect meets the back-end redirect at the predictor's arbiter
+bind sq_ifu sq_tb_cover_redirects u_cover_redirects (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .backend_redirect_i  (redirect_valid_i),
+    .predecode_redirect_i(u_bpu.pd_redirect_i.valid),
+    .refill_beat_i       (axi_r_valid_i && axi_r_ready_o)
+);
+
+bind sq_pred_updq sq_tb_cover_updq u_cover_updq (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .pred_valid_i(pred_valid_i),
+    .pred_grant_i(pred_grant_o)
+);

@@ -1,0 +1,93 @@
+// Corner-case counters of the test plan and the end-of-run check of the ones a test must reach
+package sq_tb_cover_pkg;
+  import sq_tb_pkg::*;
+
+  // CoverFenceIUopCache and CoverRasOverflowMispredict wait for the micro-op cache and the return
+  // stack. Their monitors will call sq_tb_cover_watch and sq_tb_cover_hit like the others, and
+  // until then a test that names one of them fails.
+  typedef enum int unsigned {
+    CoverStraddleItlbMiss,
+    CoverStraddleFault,
+    CoverFenceIUopCache,
+    CoverRedirectsMeetRefill,
+    CoverRasOverflowMispredict,
+    CoverUpdateMeetsRead,
+    CoverCases
+  } sq_tb_cover_e;
+
+  longint unsigned cover_hits[CoverCases];
+  bit cover_watched[CoverCases];
+
+  // Blocks that left F1 translated by an ITLB refill, by FTQ index
+  bit block_after_tlb_miss[longint unsigned];
+
+  function automatic string sq_tb_cover_name(sq_tb_cover_e point);
+    case (point)
+      CoverStraddleItlbMiss: return "straddle_itlb_miss";
+      CoverStraddleFault: return "straddle_fault";
+      CoverFenceIUopCache: return "fence_i_uop_cache";
+      CoverRedirectsMeetRefill: return "redirects_meet_refill";
+      CoverRasOverflowMispredict: return "ras_overflow_mispredict";
+      CoverUpdateMeetsRead: return "update_meets_read";
+      default: return "unknown";
+    endcase
+  endfunction
+
+  function automatic void sq_tb_cover_watch(sq_tb_cover_e point);
+    cover_watched[point] = 1'b1;
+  endfunction
+
+  function automatic void sq_tb_cover_hit(sq_tb_cover_e point);
+    cover_hits[point]++;
+  endfunction
+
+  // Names of the +cover=NAME[,NAME...] knob
+  function automatic void sq_tb_cover_required(ref string required[$]);
+    string list;
+    int unsigned start;
+    required.delete();
+    if (!$value$plusargs("cover=%s", list)) return;
+    start = 0;
+    for (int unsigned i = 0; i <= list.len(); i++) begin
+      if (i == list.len() || list[i] == ",") begin
+        if (i > start) required.push_back(list.substr(start, i - 1));
+        start = i + 1;
+      end
+    end
+  endfunction
+
+  // One MEASURE line with every counter, then an error per required case that was not reached
+  function automatic void sq_tb_cover_check(string make_target);
+    string required[$];
+    string line;
+    string wanted;
+    bit known;
+    sq_tb_cover_required(required);
+    line = "";
+    for (int unsigned i = 0; i < CoverCases; i++) begin
+      sq_tb_cover_e point = sq_tb_cover_e'(i);
+      line = {line, (i == 0) ? "" : ", ", sq_tb_cover_name(point), " ",
+              cover_watched[i] ? $sformatf("%0d", cover_hits[i]) : "n/a"};
+    end
+    wanted = "";
+    foreach (required[r]) wanted = {wanted, (r == 0) ? "" : ",", required[r]};
+    $display("MEASURE corner cases [%s]: %s; required: %s", make_target, line,
+             (required.size() == 0) ? "none" : wanted);
+
+    foreach (required[r]) begin
+      known = 0;
+      for (int unsigned i = 0; i < CoverCases; i++) begin
+        if (required[r] != sq_tb_cover_name(sq_tb_cover_e'(i))) continue;
+        known = 1;
+        if (!cover_watched[i]) begin
+          sq_tb_error($sformatf("cover point %s has no monitor in this testbench", required[r]));
+        end else if (cover_hits[i] == 0) begin
+          sq_tb_error($sformatf("cover point %s was not reached: %s", required[r],
+                                "the test no longer hits its corner case"));
+        end
+      end
+      if (!known) sq_tb_error($sformatf("unknown cover point %s in +cover", required[r]));
+    end
+  endfunction
+
+endpackage
