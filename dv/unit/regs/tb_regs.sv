@@ -18,6 +18,11 @@ module tb_regs;
   logic ubtb_enable;
   logic btb_enable;
   logic bim_enable;
+  logic tage_enable;
+  logic ras_enable;
+  logic ind_enable;
+  logic uopc_enable;
+  logic prefetch_enable;
   int unsigned errors;
 
   sq_regs #(
@@ -32,7 +37,12 @@ module tb_regs;
       .perf_i       ('0),
       .ubtb_enable_o(ubtb_enable),
       .btb_enable_o (btb_enable),
-      .bim_enable_o (bim_enable)
+      .bim_enable_o (bim_enable),
+      .tage_enable_o(tage_enable),
+      .ras_enable_o (ras_enable),
+      .ind_enable_o (ind_enable),
+      .uopc_enable_o(uopc_enable),
+      .prefetch_enable_o(prefetch_enable)
   );
 
   initial clk = 1'b0;
@@ -62,11 +72,11 @@ module tb_regs;
     if (rsp_valid !== 1'b0) fail("response without a request");
   endtask
 
-  task automatic check_enables(input logic [2:0] bits);
-    if ({bim_enable, btb_enable, ubtb_enable} !== bits)
-      fail($sformatf(
-           "enables bim %b btb %b ubtb %b, expected %b", bim_enable, btb_enable, ubtb_enable, bits
-           ));
+  task automatic check_enables(input logic [7:0] bits);
+    logic [7:0] seen;
+    seen = {prefetch_enable, uopc_enable, ind_enable, ras_enable, tage_enable, bim_enable, btb_enable,
+            ubtb_enable};
+    if (seen !== bits) fail($sformatf("enables %b, expected %b", seen, bits));
   endtask
 
   initial begin
@@ -88,30 +98,33 @@ module tb_regs;
     if (rsp_valid !== 1'b0) fail("response to a request made in reset");
 
     // Every enable is on after reset
-    check_enables(3'b111);
+    check_enables(8'hff);
     access (1'b0, AddrId, '0, IdValue, 1'b0);
-    access (1'b0, AddrCtrl, '0, 64'h7, 1'b0);
+    access (1'b0, AddrCtrl, '0, 64'hff, 1'b0);
 
-    // Each enable follows its own CTRL bit; reserved bits read 0
-    for (int pattern = 0; pattern < 16; pattern++) begin
-      value = 64'({$urandom} & 32'hffff_fff8) | 64'(pattern & 7);
+    // Each enable follows its own CTRL bit; the bits above read 0
+    for (int pattern = 0; pattern < 64; pattern++) begin
+      logic [7:0] enables;
+      enables = (pattern < 8) ? 8'(1 << pattern) : 8'($urandom);
+      value = 64'({$urandom} & 32'hffff_ff00) | 64'(enables);
       access (1'b1, AddrCtrl, value, 64'h0, 1'b0);
-      check_enables(3'(pattern));
-      access (1'b0, AddrCtrl, '0, 64'(pattern & 7), 1'b0);
-      check_enables(3'(pattern));
+      check_enables(enables);
+      access (1'b0, AddrCtrl, '0, 64'(enables), 1'b0);
+      check_enables(enables);
     end
+    access (1'b1, AddrCtrl, 64'hff, 64'h0, 1'b0);
 
     // A write to the read-only ID changes no enable
     access (1'b1, AddrId, 64'h0, 64'h0, 1'b1);
-    check_enables(3'b111);
+    check_enables(8'hff);
 
     // Reset brings every enable back
     access (1'b1, AddrCtrl, 64'h0, 64'h0, 1'b0);
-    check_enables(3'b000);
+    check_enables(8'h00);
     rst_n = 1'b0;
     @(negedge clk);
     rst_n = 1'b1;
-    check_enables(3'b111);
+    check_enables(8'hff);
 
     if (errors != 0) $fatal(1, "tb_regs FAILED with %0d errors", errors);
     $display("tb_regs PASSED");
