@@ -244,7 +244,8 @@ cycle as a new block with index ``k + 1`` (modulo the FTQ size).
    * - Trap
      - as Replay, with ``target`` the trap vector; interrupts use it too
 
-The back end never names a micro-op that was not delivered. An interrupt with nothing delivered
+The back end never names a micro-op that was not delivered, nor one that an earlier redirect
+squashed. An interrupt with nothing delivered
 waits for the next micro-op. A truncated block stays in the FTQ and must be committed like any
 other block, even when it ends up empty.
 

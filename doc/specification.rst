@@ -216,7 +216,14 @@ was predicted for another branch, and only the base learns). With outcome ``o``:
   clear at prediction, with the new tag, counter 0 for taken or -1 for not taken, and useful bit
   clear. If no such table exists, the useful bit of slot ``s`` is cleared in every table above the
   provider.
-- Every 2^14 committed blocks that update TAGE, every useful bit of every table is cleared.
+- Every 2^14 committed blocks that have a slot to train (whether or not the no-change filter or a
+  full queue stops the update), every useful bit of every table is cleared. The clear walks the
+  rows of each table through its update queue, one row entry at a time when no commit update
+  arrives, so it keeps the order of updates to one row.
+
+When both slots of a block move the use-alternate counter, slot 0 moves it first. A table that
+made no read for a prediction (TAGE disabled, or the sweep running) has no provider and no free
+entry in the metadata.
 
 A table's entry is changed by a read-modify-write of its row through the table's update queue. The
 write keeps the other slot as read. A provider whose tag no longer matches at the read is left
@@ -230,7 +237,7 @@ The global history is the sequence of conditional-branch outcomes along the pred
 per branch (1 taken), newest first. A block contributes the conditional branches among its CFIs
 up to its end, in program order, at most two bits. The design keeps it in a circular buffer of
 1024 bits (256 small) with a pointer that advances by the number of bits added, so no in-flight
-block's bits are overwritten.
+block's bits are overwritten. Reset clears the buffer, the pointer and the folds.
 
 Each TAGE table keeps three folds of its newest ``L`` bits (``L`` its history length), of widths
 ``I``, 12 and 11. The fold of ``L`` bits ``h[0]`` (newest) to ``h[L-1]`` into ``W`` bits is the XOR
@@ -246,8 +253,16 @@ at or before its corrected end, each not taken except a taken branch at the end.
 feed the index of the first block after the redirect. The return stack is restored in the same way.
 
 Pre-decode keeps the history exact: a block whose conditional branches up to the predicted end
-are not the predicted conditional slots (in number, and each outcome bit) is redirected with its
-predicted end, outcome and target unchanged, so that the history is restored with the right bits.
+are not the predicted conditional slots (in number, and each outcome bit), or whose taken end's
+return-stack action (push, pop, pop and push, none) differs from the predicted kind's, is
+redirected with its predicted end, outcome and target unchanged, so that history and return stack
+are restored with the right bits and action.
+
+A back-end redirect's corrected bits are the conditional branches before the named offset, not
+taken, followed by the named instruction's own bit when it is a conditional branch: its outcome
+for a Mispredict, and none for Replay, Trap and Restart, which end the block before it. Within one
+cycle a restore comes first, then the restored block's corrected bits and action, then the bits
+and action of a block that S0 sends on in the same cycle.
 
 Return stack
 ------------
@@ -255,7 +270,7 @@ Return stack
 The return stack has 32 entries (16 small) of 47-bit return addresses, a top pointer and a depth
 that counts valid entries up to the size. A push advances the pointer (wrapping), writes the entry
 there and raises the depth unless it is full, so an overflow overwrites the oldest entry. A pop
-moves the pointer back and lowers the depth unless it is zero. A block applies at most one
+moves the pointer back and lowers the depth, and at depth zero changes neither. A block applies at most one
 action, from the kind of its taken end: Call and IndCall push, Ret pops, RetCall pops and then
 pushes. The pushed address is the halfword after the call, ``packet base + 2 x (slot offset + 1)``.
 
@@ -290,7 +305,9 @@ its committed target:
 - when the predicted target was wrong, one entry is allocated in the shortest table above the
   provider whose entry was invalid or had counter 0 at prediction, with counter 0.
 
-A row holds one entry, so every indirect update is a plain write built from the metadata.
+A row holds one entry, so every indirect update is a plain write built from the metadata. Each
+bank keeps valid, tag and counter in one SRAM and the target in another, so that a counter change
+leaves the stored target alone.
 
 Predictor arrays and updates
 ----------------------------
@@ -305,14 +322,20 @@ The rest enter a small queue per array. A queued update is a read-modify-write o
 plain write where the row holds one entry and the update has all of it. It issues in a cycle in
 which prediction does not read its bank. Updates to different rows issue out of order and updates
 to one row stay in order. A queue issues to every bank that the prediction read of the cycle does
-not use, one entry per bank, so a read-modify-write queue retires one update per cycle when
-consecutive updates go to banks that prediction is not reading. An update that has waited eight
-cycles takes its bank for one cycle, and the prediction read of that array in that cycle sees a
-miss. An update that meets a full queue is dropped and counted in UPDATE_DROP. Each TAGE table
-and the indirect predictor have their own queue, and the bimodal arrays and the BTB one each.
+not use, one entry per bank. An update that has waited eight cycles holds S0 for one cycle: no
+block moves from S0 and no prediction read is made, so every aged entry takes its bank and no
+prediction ever sees a partial read. An update that meets a full queue is dropped and counted in
+UPDATE_DROP. The bimodal arrays and the BTB have one queue each, and so does every TAGE table. The
+three indirect tables have one queue each and share a store of four pending targets, and an
+update that finds the store full is dropped like one that meets a full queue.
 
-A loop of blocks in consecutive packets, each with a branch whose counter every update changes,
-spreads the updates of the bimodal arrays over all banks, and its queue drops none of them.
+Each bank makes one access per cycle, and a read-modify-write takes two of them at least two
+cycles apart, so entries for one row retire at most one per three cycles. A bank keeps up with its
+updates while, over any stretch of N predicted blocks, its prediction reads plus twice its updates
+come to at most N. A loop of a multiple of four blocks in consecutive packets, each block with
+one conditional branch whose counter every update changes, meets this for the bimodal arrays, and
+their queue drops none of its updates once the FTQ runs at the commit rate. The TAGE tables spread
+their rows by hash, and their drops are reported, not bounded.
 
 The pre-decode summary runs from the block's start to its packet end, so it can list a CFI behind
 the block's taken end. Such a CFI was not executed: it enters the BTB entry but trains no counter.
