@@ -35,8 +35,6 @@ Targets
 Weaknesses
 ----------
 
-- The bimodal predictor's update queue makes at most one SRAM access per cycle for the whole
-  array, so it retires at most one update every two cycles (read, then write).
 - The first block after reset is taken by F0, the F2 register and the micro-op queue one cycle
   after reset ends, because their ready comes from a flop that reset clears. The FTQ holds the boot
   block meanwhile.

@@ -1,8 +1,9 @@
 // Bimodal base predictor: BimRows rows of one split counter per halfword position, with the
 // direction (P) and hysteresis (H) bits in separate single-port SRAMs, both banked by the low row
 // bits. A prediction reads P and H of one row in S0. A commit update that would change a counter
-// waits in one queue for all banks, reads both rows when its bank is free, and writes H (and P when
-// a bit of P flips) in a later free cycle. A reset sweep clears every counter to strongly not-taken.
+// waits in a queue shared by the banks, reads both rows when its bank is free, and writes H (and P
+// when a bit of P flips) in a later free cycle, with every bank serving an update of its own in the
+// same cycle. A reset sweep clears every counter to strongly not-taken.
 module sq_bim
   import sq_pkg::*;
 #(
@@ -91,15 +92,13 @@ module sq_bim
   logic [BankBits-1:0] pred_bank;
   logic [RowBits-1:0] pred_row;
   logic queue_drop;
-  logic issue_valid;
-  logic issue_write;
-  logic [BankBits-1:0] issue_bank;
-  logic [RowBits-1:0] issue_row;
-  logic [DataBits-1:0] issue_data;
-  logic rmw_valid;
-  logic [BankBits-1:0] rmw_bank;
-  logic [DataBits-1:0] rmw_data;
-  logic [DataBits-1:0] rmw_wdata;
+  logic [Banks-1:0] issue_valid;
+  logic [Banks-1:0] issue_write;
+  logic [Banks-1:0][RowBits-1:0] issue_row;
+  logic [Banks-1:0][DataBits-1:0] issue_data;
+  logic [Banks-1:0] rmw_valid;
+  logic [Banks-1:0][DataBits-1:0] rmw_data;
+  logic [Banks-1:0][DataBits-1:0] rmw_wdata;
   logic [$clog2(Cfg.UpdQueueDepth+1)-1:0] queue_count;
 
   assign pred_bank = req_pc_i[PacketBits+:BankBits];
@@ -125,11 +124,9 @@ module sq_bim
       .pred_grant_o (pred_grant),
       .issue_valid_o(issue_valid),
       .issue_write_o(issue_write),
-      .issue_bank_o (issue_bank),
       .issue_row_o  (issue_row),
       .issue_data_o (issue_data),
       .rmw_valid_o  (rmw_valid),
-      .rmw_bank_o   (rmw_bank),
       .rmw_data_o   (rmw_data),
       .rmw_wdata_i  (rmw_wdata),
       .count_o      (queue_count),
@@ -139,28 +136,28 @@ module sq_bim
 
   assign drop_o = queue_drop;
 
-  // Banks of P and H
+  // Banks of P and H, each with its own update port
   counter_row_t [Banks-1:0] p_rdata;
   counter_row_t [Banks-1:0] h_rdata;
   logic [Banks-1:0] bank_pred_read;
   logic [Banks-1:0] bank_update;
-  bim_row_write_t issue_row_write;
 
-  assign issue_row_write = bim_row_write_t'(issue_data[RowWriteBits-1:0]);
+  assign bank_update = issue_valid;
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+    bim_row_write_t row_write;
     logic [RowBits-1:0] addr;
     logic write;
     logic p_req;
     logic h_req;
 
+    assign row_write = bim_row_write_t'(issue_data[bank][RowWriteBits-1:0]);
     assign bank_pred_read[bank] = pred_go && pred_bank == BankBits'(bank);
-    assign bank_update[bank] = issue_valid && issue_bank == BankBits'(bank);
-    assign addr = sweep ? sweep_row : (bank_update[bank] ? issue_row : pred_row);
-    assign write = sweep || (bank_update[bank] && issue_write);
+    assign addr = sweep ? sweep_row : (bank_update[bank] ? issue_row[bank] : pred_row);
+    assign write = sweep || (bank_update[bank] && issue_write[bank]);
     assign h_req = sweep || bank_pred_read[bank] || bank_update[bank];
     assign p_req = sweep || bank_pred_read[bank] ||
-        (bank_update[bank] && (!issue_write || issue_row_write.p_write));
+        (bank_update[bank] && (!issue_write[bank] || row_write.p_write));
 
     sq_sram_sp #(
         .Depth(Rows),
@@ -170,7 +167,7 @@ module sq_bim
         .req_i  (p_req),
         .we_i   (write),
         .addr_i (addr),
-        .wdata_i(sweep ? '0 : issue_row_write.p),
+        .wdata_i(sweep ? '0 : row_write.p),
         .rdata_o(p_rdata[bank])
     );
 
@@ -182,36 +179,35 @@ module sq_bim
         .req_i  (h_req),
         .we_i   (write),
         .addr_i (addr),
-        .wdata_i(sweep ? '0 : issue_row_write.h),
+        .wdata_i(sweep ? '0 : row_write.h),
         .rdata_o(h_rdata[bank])
     );
-  end
 
-  // Counter update on the row read in the previous cycle
-  bim_branch_pair_t rmw_branch;
-  bim_row_write_t   rmw_row_write;
+    // Counter update on the row read in the previous cycle
+    bim_branch_pair_t rmw_branch;
+    bim_row_write_t   rmw_row_write;
 
-  always_comb begin
-    counter_row_t p_old;
-    p_old = p_rdata[rmw_bank];
-    rmw_branch = bim_branch_pair_t'(rmw_data[BranchPairBits-1:0]);
-    rmw_row_write.p = p_old;
-    rmw_row_write.h = h_rdata[rmw_bank];
-    for (int unsigned slot = 0; slot < 2; slot++) begin
-      if (rmw_branch[slot].valid) begin
-        for (int unsigned pos = 0; pos < Halfwords; pos++) begin
-          if (rmw_branch[slot].offset == sq_hw_t'(pos)) begin
-            // A wrong direction on a weak counter flips P
-            if (p_old[pos] != rmw_branch[slot].taken && rmw_row_write.h[pos] != p_old[pos]) begin
-              rmw_row_write.p[pos] = rmw_branch[slot].taken;
+    always_comb begin
+      rmw_branch = bim_branch_pair_t'(rmw_data[bank][BranchPairBits-1:0]);
+      rmw_row_write.p = p_rdata[bank];
+      rmw_row_write.h = h_rdata[bank];
+      for (int unsigned slot = 0; slot < 2; slot++) begin
+        if (rmw_branch[slot].valid) begin
+          for (int unsigned pos = 0; pos < Halfwords; pos++) begin
+            if (rmw_branch[slot].offset == sq_hw_t'(pos)) begin
+              // A wrong direction on a weak counter flips P
+              if (p_rdata[bank][pos] != rmw_branch[slot].taken &&
+                  rmw_row_write.h[pos] != p_rdata[bank][pos]) begin
+                rmw_row_write.p[pos] = rmw_branch[slot].taken;
+              end
+              rmw_row_write.h[pos] = rmw_branch[slot].taken;
             end
-            rmw_row_write.h[pos] = rmw_branch[slot].taken;
           end
         end
       end
+      rmw_row_write.p_write = rmw_row_write.p != p_rdata[bank];
+      rmw_wdata[bank] = DataBits'(rmw_row_write);
     end
-    rmw_row_write.p_write = rmw_row_write.p != p_old;
-    rmw_wdata = DataBits'(rmw_row_write);
   end
 
   // S1
@@ -244,11 +240,18 @@ module sq_bim
       sweep |-> bank_pred_read == '0 && bank_update == '0)
   else $error("bimodal access during the reset sweep");
 
-  a_rmw_data_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rmw_valid |-> !$isunknown(
-      {p_rdata[rmw_bank], h_rdata[rmw_bank]}
-  ))
-  else $error("bimodal row read returned unknown data");
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank_check
+    a_rmw_data_known :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rmw_valid[bank] |-> !$isunknown(
+        {p_rdata[bank], h_rdata[bank]}
+    ))
+    else $error("bimodal row read returned unknown data");
+
+    a_rmw_holds_branches :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rmw_valid[bank] |-> rmw_data[bank][DataBits-1:BranchPairBits] == '0)
+    else $error("bimodal row read for an entry that holds no branches");
+  end
 
   a_drop_only_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drop_o |-> sweep || queue_count == $bits(
@@ -260,11 +263,6 @@ module sq_bim
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pred_want && !pred_go |-> bank_update[pred_bank])
   else $error("bimodal prediction refused without an update on its bank");
-
-  a_rmw_holds_branches :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rmw_valid |-> rmw_data[DataBits-1:BranchPairBits] == '0)
-  else $error("bimodal row read for an entry that holds no branches");
 
   a_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(

@@ -1,8 +1,8 @@
 // Main BTB: BtbSets sets of BtbWays block entries, split into PredBanks banks by the low set bits.
 // Each way of a bank is its own single-port SRAM, so a prediction reads the four ways of one set in
 // S0 and compares partial tags in S1, and an update writes one whole way with no read. Commit
-// updates that would change the entry wait in one queue for all banks, and a reset sweep zeroes
-// every set.
+// updates that would change the entry wait in one queue that serves every bank in parallel, and a
+// reset sweep zeroes every set.
 module sq_btb
   import sq_pkg::*;
 #(
@@ -130,14 +130,12 @@ module sq_btb
   logic [BankBits-1:0] pred_bank;
   logic [RowBits-1:0] pred_row;
   logic queue_drop;
-  logic issue_valid;
-  logic issue_write;
-  logic [BankBits-1:0] issue_bank;
-  logic [RowBits-1:0] issue_row;
-  btb_write_t issue_data;
-  logic rmw_valid;
-  logic [BankBits-1:0] rmw_bank;
-  logic [WriteBits-1:0] rmw_data;
+  logic [Banks-1:0] issue_valid;
+  logic [Banks-1:0] issue_write;
+  logic [Banks-1:0][RowBits-1:0] issue_row;
+  btb_write_t [Banks-1:0] issue_data;
+  logic [Banks-1:0] rmw_valid;
+  logic [Banks-1:0][WriteBits-1:0] rmw_data;
   logic [$clog2(Cfg.UpdQueueDepth+1)-1:0] queue_count;
 
   assign pred_bank = req_pc_i[PacketBits+:BankBits];
@@ -163,11 +161,9 @@ module sq_btb
       .pred_grant_o (pred_grant),
       .issue_valid_o(issue_valid),
       .issue_write_o(issue_write),
-      .issue_bank_o (issue_bank),
       .issue_row_o  (issue_row),
       .issue_data_o (issue_data),
       .rmw_valid_o  (rmw_valid),
-      .rmw_bank_o   (rmw_bank),
       .rmw_data_o   (rmw_data),
       .rmw_wdata_i  (rmw_data),
       .count_o      (queue_count),
@@ -182,19 +178,20 @@ module sq_btb
   logic [Banks-1:0] bank_pred_read;
   logic [Banks-1:0] bank_update;
 
+  assign bank_update = issue_valid;
+
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     logic [RowBits-1:0] addr;
 
     assign bank_pred_read[bank] = pred_go && pred_bank == BankBits'(bank);
-    assign bank_update[bank] = issue_valid && issue_bank == BankBits'(bank);
-    assign addr = sweep ? sweep_row : (bank_update[bank] ? issue_row : pred_row);
+    assign addr = sweep ? sweep_row : (bank_update[bank] ? issue_row[bank] : pred_row);
 
     for (genvar way = 0; way < Ways; way++) begin : g_way
       logic req;
       logic [EntryBits-1:0] rdata;
 
       assign req = sweep || bank_pred_read[bank] ||
-          (bank_update[bank] && issue_data.way == WayBits'(way));
+          (bank_update[bank] && issue_data[bank].way == WayBits'(way));
 
       sq_sram_sp #(
           .Depth(Rows),
@@ -204,7 +201,7 @@ module sq_btb
           .req_i  (req),
           .we_i   (sweep || bank_update[bank]),
           .addr_i (addr),
-          .wdata_i(sweep ? '0 : issue_data.entry),
+          .wdata_i(sweep ? '0 : issue_data[bank].entry),
           .rdata_o(rdata)
       );
 
@@ -289,7 +286,7 @@ module sq_btb
 
   a_plain_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (!issue_valid || issue_write) && !rmw_valid && rmw_bank == '0)
+      (issue_write | ~issue_valid) == '1 && rmw_valid == '0)
   else $error("BTB update queue asked for a read");
 
   a_drop_only_full :

@@ -1,11 +1,10 @@
 // Commit-update queue of one banked predictor array.
-// Entries are kept in age order (slot 0 oldest, collapsing on removal) and one of them takes a
-// port cycle of its bank per cycle: the oldest entry that has waited UpdMaxWait cycles, else the
-// oldest entry whose bank the prediction does not read. Entries for one row stay in order because
-// an entry never issues while an older entry of the same row is queued. With Rmw set, an entry
-// first reads its row, takes the modified row from the array in the cycle after, then writes it.
-// After reset the queue also walks every row once for the array's clearing sweep, and drops the
-// updates that arrive meanwhile.
+// Entries are kept in age order (slot 0 oldest, collapsing on removal). Every bank takes at most
+// one entry per cycle: its oldest entry that has waited UpdMaxWait cycles, else its oldest entry
+// when the prediction does not read that bank, so updates to different banks retire in parallel.
+// With Rmw set an entry reads its row, takes the modified row from the array in the next cycle
+// and writes it later. After reset the queue walks every row once for the clearing sweep of the
+// array, and drops the updates that arrive meanwhile.
 module sq_pred_updq
   import sq_pkg::*;
 #(
@@ -13,9 +12,9 @@ module sq_pred_updq
     parameter int unsigned RowBits = 8,
     parameter int unsigned DataBits = 32,
     parameter bit Rmw = 1'b0,
-    localparam int unsigned Depth = Cfg.UpdQueueDepth,
-    localparam int unsigned BankBits = $clog2(Cfg.PredBanks),
-    localparam int unsigned CountBits = $clog2(Depth + 1)
+    localparam int unsigned Banks = Cfg.PredBanks,
+    localparam int unsigned BankBits = $clog2(Banks),
+    localparam int unsigned CountBits = $clog2(Cfg.UpdQueueDepth + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -32,18 +31,16 @@ module sq_pred_updq
     input  logic [BankBits-1:0] pred_bank_i,
     output logic                pred_grant_o,
 
-    // Array access
-    output logic                issue_valid_o,
-    output logic                issue_write_o,
-    output logic [BankBits-1:0] issue_bank_o,
-    output logic [ RowBits-1:0] issue_row_o,
-    output logic [DataBits-1:0] issue_data_o,
+    // Array access, one per bank
+    output logic [Banks-1:0]               issue_valid_o,
+    output logic [Banks-1:0]               issue_write_o,
+    output logic [Banks-1:0][ RowBits-1:0] issue_row_o,
+    output logic [Banks-1:0][DataBits-1:0] issue_data_o,
 
     // Read-modify-write: row read in the previous cycle
-    output logic                rmw_valid_o,
-    output logic [BankBits-1:0] rmw_bank_o,
-    output logic [DataBits-1:0] rmw_data_o,
-    input  logic [DataBits-1:0] rmw_wdata_i,
+    output logic [Banks-1:0]               rmw_valid_o,
+    output logic [Banks-1:0][DataBits-1:0] rmw_data_o,
+    input  logic [Banks-1:0][DataBits-1:0] rmw_wdata_i,
 
     output logic [CountBits-1:0] count_o,
 
@@ -52,8 +49,10 @@ module sq_pred_updq
     output logic [RowBits-1:0] sweep_row_o
 );
 
+  localparam int unsigned Depth = Cfg.UpdQueueDepth;
   localparam int unsigned MaxWait = Cfg.UpdMaxWait;
   localparam int unsigned WaitBits = $clog2(MaxWait + 1);
+  localparam int unsigned SlotBits = $clog2(Depth + 1);
   localparam int unsigned IdxBits = (Depth > 1) ? $clog2(Depth) : 1;
 
   typedef enum logic [1:0] {
@@ -98,7 +97,6 @@ module sq_pred_updq
   logic [Depth-1:0] older_same_row;
   logic [Depth-1:0] ready;
   logic [Depth-1:0] aged;
-  logic [Depth-1:0] free;
   logic [Depth-1:0] reading;
 
   always_comb begin
@@ -110,68 +108,89 @@ module sq_pred_updq
         end
       end
       reading[slot] = valid_q[slot] && state_q[slot] == StateReading;
-      // Plain writes of one row share a bank and leave in age order without the row check
+      // Plain writes of one row share a bank and leave it oldest first without the row check
       ready[slot] = valid_q[slot] && state_q[slot] != StateReading && !(Rmw && older_same_row[slot]);
       aged[slot] = ready[slot] && wait_q[slot] == WaitBits'(MaxWait);
-      free[slot] = ready[slot] && !(pred_valid_i && bank_q[slot] == pred_bank_i);
     end
   end
 
-  // Issue select
-  logic [IdxBits-1:0] sel;
-  logic sel_valid;
-  logic sel_aged;
+  // Per-bank select: oldest aged entry, else oldest entry when prediction leaves the bank free
+  logic [Banks-1:0][Depth-1:0] bank_aged;
+  logic [Banks-1:0][Depth-1:0] bank_ready;
+  logic [Banks-1:0][Depth-1:0] pick;
+  logic [Banks-1:0] pick_aged;
+  logic [Banks-1:0] pred_reads;
 
   always_comb begin
-    sel = '0;
-    sel_valid = 1'b0;
-    sel_aged = 1'b0;
-    for (int slot = Depth - 1; slot >= 0; slot--) begin
-      if (free[slot]) begin
-        sel = IdxBits'(slot);
-        sel_valid = 1'b1;
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      logic found;
+      pred_reads[bank] = pred_valid_i && pred_bank_i == BankBits'(bank);
+      for (int unsigned slot = 0; slot < Depth; slot++) begin
+        bank_aged[bank][slot]  = aged[slot] && bank_q[slot] == BankBits'(bank);
+        bank_ready[bank][slot] = ready[slot] && bank_q[slot] == BankBits'(bank);
       end
-    end
-    for (int slot = Depth - 1; slot >= 0; slot--) begin
-      if (aged[slot]) begin
-        sel = IdxBits'(slot);
-        sel_valid = 1'b1;
-        sel_aged = 1'b1;
+      pick_aged[bank] = bank_aged[bank] != '0;
+      pick[bank] = '0;
+      found = 1'b0;
+      for (int unsigned slot = 0; slot < Depth; slot++) begin
+        if (!found && (pick_aged[bank] ? bank_aged[bank][slot] :
+                       bank_ready[bank][slot] && !pred_reads[bank])) begin
+          pick[bank][slot] = 1'b1;
+          found = 1'b1;
+        end
       end
     end
   end
 
-  assign issue_valid_o = sel_valid;
-  assign issue_write_o = !Rmw || state_q[sel] == StateWrite;
-  assign issue_bank_o  = bank_q[sel];
-  assign issue_row_o   = row_q[sel];
-  assign issue_data_o  = data_q[sel];
-  assign pred_grant_o  = !(sel_valid && pred_valid_i && bank_q[sel] == pred_bank_i);
+  // Issue per bank
+  logic [Depth-1:0] picked;
+  logic [Depth-1:0] remove;
 
-  // Row read in the previous cycle
   always_comb begin
-    rmw_valid_o = 1'b0;
-    rmw_bank_o  = '0;
-    rmw_data_o  = '0;
+    picked = '0;
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      issue_valid_o[bank] = pick[bank] != '0;
+      issue_write_o[bank] = !Rmw;
+      issue_row_o[bank]   = '0;
+      issue_data_o[bank]  = '0;
+      for (int unsigned slot = 0; slot < Depth; slot++) begin
+        if (pick[bank][slot]) begin
+          issue_write_o[bank] = !Rmw || state_q[slot] == StateWrite;
+          issue_row_o[bank]   = row_q[slot];
+          issue_data_o[bank]  = data_q[slot];
+        end
+      end
+      picked = picked | pick[bank];
+    end
     for (int unsigned slot = 0; slot < Depth; slot++) begin
-      if (reading[slot]) begin
-        rmw_valid_o = 1'b1;
-        rmw_bank_o  = bank_q[slot];
-        rmw_data_o  = data_q[slot];
+      remove[slot] = picked[slot] && (!Rmw || state_q[slot] == StateWrite);
+    end
+  end
+
+  assign pred_grant_o = !(pred_valid_i && issue_valid_o[pred_bank_i]);
+
+  // Row read in the previous cycle, at most one per bank
+  always_comb begin
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      rmw_valid_o[bank] = 1'b0;
+      rmw_data_o[bank]  = '0;
+      for (int unsigned slot = 0; slot < Depth; slot++) begin
+        if (reading[slot] && bank_q[slot] == BankBits'(bank)) begin
+          rmw_valid_o[bank] = 1'b1;
+          rmw_data_o[bank]  = data_q[slot];
+        end
       end
     end
   end
 
   // Next state: phase changes, removal with collapse, then push
-  logic remove;
   logic [Depth-1:0] mod_valid;
-  logic [Depth-1:0] mid_valid;
   entry_state_e [Depth-1:0] mod_state;
   logic [Depth-1:0][WaitBits-1:0] mod_wait;
   logic [Depth-1:0][DataBits-1:0] mod_data;
+  logic [SlotBits-1:0] kept;
+  logic [IdxBits-1:0] kept_idx;
   logic push_accept;
-
-  assign remove = sel_valid && issue_write_o;
 
   always_comb begin
     mod_valid = valid_q;
@@ -179,61 +198,51 @@ module sq_pred_updq
     mod_wait  = wait_q;
     mod_data  = data_q;
     for (int unsigned slot = 0; slot < Depth; slot++) begin
-      if (sel_valid && sel == IdxBits'(slot)) begin
-        if (issue_write_o) begin
-          mod_valid[slot] = 1'b0;
-        end else begin
-          mod_state[slot] = StateReading;
-          mod_wait[slot]  = '0;
-        end
+      if (remove[slot]) begin
+        mod_valid[slot] = 1'b0;
+      end else if (picked[slot]) begin
+        mod_state[slot] = StateReading;
+        mod_wait[slot]  = '0;
       end else if (reading[slot]) begin
         mod_state[slot] = StateWrite;
         mod_wait[slot]  = '0;
-        mod_data[slot]  = rmw_wdata_i;
+        mod_data[slot]  = rmw_wdata_i[bank_q[slot]];
       end else if (ready[slot] && wait_q[slot] != WaitBits'(MaxWait)) begin
         mod_wait[slot] = wait_q[slot] + 1'b1;
       end
     end
 
+    // Survivors move down over the removed slots, keeping their order
+    valid_d = '0;
+    state_d = mod_state;
+    wait_d  = mod_wait;
+    bank_d  = bank_q;
+    row_d   = row_q;
+    data_d  = mod_data;
+    kept    = '0;
     for (int unsigned slot = 0; slot < Depth; slot++) begin
-      if (remove && IdxBits'(slot) >= sel) begin
-        if (slot + 1 < Depth) begin
-          mid_valid[slot] = mod_valid[slot+1];
-          state_d[slot]   = mod_state[slot+1];
-          wait_d[slot]    = mod_wait[slot+1];
-          bank_d[slot]    = bank_q[slot+1];
-          row_d[slot]     = row_q[slot+1];
-          data_d[slot]    = mod_data[slot+1];
-        end else begin
-          mid_valid[slot] = 1'b0;
-          state_d[slot]   = mod_state[slot];
-          wait_d[slot]    = mod_wait[slot];
-          bank_d[slot]    = bank_q[slot];
-          row_d[slot]     = row_q[slot];
-          data_d[slot]    = mod_data[slot];
-        end
-      end else begin
-        mid_valid[slot] = mod_valid[slot];
-        state_d[slot]   = mod_state[slot];
-        wait_d[slot]    = mod_wait[slot];
-        bank_d[slot]    = bank_q[slot];
-        row_d[slot]     = row_q[slot];
-        data_d[slot]    = mod_data[slot];
+      if (mod_valid[slot]) begin
+        kept_idx = IdxBits'(kept);
+        valid_d[kept_idx] = 1'b1;
+        state_d[kept_idx] = mod_state[slot];
+        wait_d[kept_idx] = mod_wait[slot];
+        bank_d[kept_idx] = bank_q[slot];
+        row_d[kept_idx] = row_q[slot];
+        data_d[kept_idx] = mod_data[slot];
+        kept = kept + 1'b1;
       end
     end
+    kept_idx = IdxBits'(kept);
 
-    // Push into the first free slot
-    valid_d = mid_valid;
-    push_accept = push_valid_i && !sweep_q && !mid_valid[Depth-1];
-    for (int unsigned slot = 0; slot < Depth; slot++) begin
-      if (push_accept && !mid_valid[slot] && (slot == 0 || mid_valid[(slot>0)?slot-1 : 0])) begin
-        valid_d[slot] = 1'b1;
-        state_d[slot] = Rmw ? StateRead : StateWrite;
-        wait_d[slot]  = '0;
-        bank_d[slot]  = push_bank_i;
-        row_d[slot]   = push_row_i;
-        data_d[slot]  = push_data_i;
-      end
+    // Push behind the survivors
+    push_accept = push_valid_i && !sweep_q && kept != SlotBits'(Depth);
+    if (push_accept) begin
+      valid_d[kept_idx] = 1'b1;
+      state_d[kept_idx] = Rmw ? StateRead : StateWrite;
+      wait_d[kept_idx]  = '0;
+      bank_d[kept_idx]  = push_bank_i;
+      row_d[kept_idx]   = push_row_i;
+      data_d[kept_idx]  = push_data_i;
     end
   end
 
@@ -269,11 +278,31 @@ module sq_pred_updq
   // Assertions
   logic [Depth-1:0] valid_gaps;
   logic [Depth-1:0] wait_over;
+  logic [Banks-1:0] pick_bad;
+  logic [Banks-1:0] pick_order_bad;
+  logic [Banks-1:0] reading_many;
+  logic [Banks-1:0] idle_with_work;
+
   always_comb begin
     valid_gaps = '0;
     for (int unsigned slot = 0; slot < Depth; slot++) begin
       if (slot > 0) valid_gaps[slot] = valid_q[slot] && !valid_q[(slot>0)?slot-1 : 0];
       wait_over[slot] = valid_q[slot] && wait_q[slot] > WaitBits'(MaxWait);
+    end
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      pick_bad[bank] = !$onehot0(pick[bank]) ||
+          (pick[bank] & ~(bank_ready[bank] | bank_aged[bank])) != '0;
+      pick_order_bad[bank] = (pick[bank] & older_same_row) != '0;
+      reading_many[bank] = 1'b0;
+      for (int unsigned slot = 0; slot < Depth; slot++) begin
+        for (int unsigned other = 0; other < slot; other++) begin
+          if (reading[slot] && reading[other] && bank_q[slot] == BankBits'(bank) &&
+              bank_q[other] == BankBits'(bank)) begin
+            reading_many[bank] = 1'b1;
+          end
+        end
+      end
+      idle_with_work[bank] = bank_ready[bank] != '0 && !pred_reads[bank] && !issue_valid_o[bank];
     end
   end
 
@@ -287,36 +316,51 @@ module sq_pred_updq
 
   a_drop_only_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      push_drop_o |-> sweep_q || ((count_o == CountBits'(Depth)) && !remove))
+      push_drop_o |-> sweep_q || ((count_o == CountBits'(Depth)) && remove == '0))
   else $error("update dropped with a free queue slot outside the sweep");
 
+  a_one_access_per_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_bad == '0)
+  else $error("update queue picked an ineligible slot or two slots for one bank");
+
   a_same_row_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_valid_o |-> !older_same_row[sel])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_order_bad == '0)
   else $error("update issued ahead of an older update of the same row");
 
-  a_issue_phase :
+  a_pred_bank_only_aged :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      issue_valid_o |-> valid_q[sel] && state_q[sel] != StateReading)
-  else $error("update issued from an empty or reading slot");
+      pred_valid_i && issue_valid_o[pred_bank_i] |-> pick_aged[pred_bank_i])
+  else $error("update took the prediction's bank before it had waited");
 
-  a_one_reading :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(reading))
-  else $error("more than one row read in flight");
+  a_steal_only_aged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !pred_grant_o |-> pick_aged[pred_bank_i])
+  else $error("prediction read refused for an update that had not waited");
 
-  a_read_then_capture :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      issue_valid_o && !issue_write_o |=> rmw_valid_o)
-  else $error("row read without a capture in the next cycle");
+  a_free_bank_used :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_with_work == '0)
+  else $error("bank left idle with a ready update");
+
+  a_one_reading_per_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reading_many == '0)
+  else $error("more than one row read in flight on one bank");
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank_check
+    a_read_then_capture :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        issue_valid_o[bank] && !issue_write_o[bank] |=> rmw_valid_o[bank])
+    else $error("row read without a capture in the next cycle");
+  end
+
+  a_sweep_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_q |-> issue_valid_o == '0)
+  else $error("update issued during the reset sweep");
 
   if (!Rmw) begin : g_plain_check
     a_plain_writes :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !rmw_valid_o && issue_write_o)
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rmw_valid_o == '0 && (issue_write_o | ~issue_valid_o) == '1)
     else $error("read-modify-write state in a plain-write queue");
   end
-
-  a_steal_only_aged :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !pred_grant_o |-> sel_aged)
-  else $error("prediction read refused for an update that had not waited");
 
   a_wait_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wait_over == '0)

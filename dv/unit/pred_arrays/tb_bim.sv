@@ -533,6 +533,71 @@ module tb_bim;
     drain();
   endtask
 
+  // A loop through consecutive packets: prediction reads packet k while the update of packet k
+  // enters the queue. Every update changes its row, and the queue must take one per cycle with no
+  // drop and no refused prediction, because its read and write fall in banks that prediction leaves
+  // free.
+  task automatic stream_test(input int unsigned blocks);
+    sq_vaddr_t base;
+    sq_vaddr_t pc;
+    sq_pred_update_t upd;
+    int unsigned dropped_before;
+    int unsigned refused_before;
+    int unsigned landed_before;
+    int unsigned first;
+    drain();
+    base = upper_pool[$urandom_range(1)];
+    base[PacketBits-1:0] = '0;
+    base[PacketBits+:IndexBits] = IndexBits'($urandom);
+    enable = 1'b1;
+    land_log.delete();
+    dropped_before = dropped;
+    refused_before = refused;
+    landed_before = landed;
+    first = cycle + 1;
+    for (int unsigned block = 0; block < blocks; block++) begin
+      pc = base + sq_vaddr_t'(block * Cfg.FetchBytes);
+      upd = '0;
+      upd.valid = 1'b1;
+      upd.pc = pc;
+      upd.pd.cfi[0].valid = 1'b1;
+      upd.pd.cfi[0].offset = sq_hw_t'($urandom_range(Halfwords - 1));
+      upd.pd.cfi[0].kind = SqCfiBranch;
+      upd.br_taken[0] = $urandom_range(1);
+      upd.end_offset = sq_hw_t'(Halfwords - 1);
+      req_valid = 1'b1;
+      req_pc = pc;
+      update = upd;
+      step();
+    end
+    idle();
+    drain();
+    if (dropped != dropped_before || refused != refused_before) begin
+      fail($sformatf(
+           "stream of %0d updates: %0d dropped, %0d predictions refused",
+           blocks,
+           dropped - dropped_before,
+           refused - refused_before
+           ));
+    end
+    if (landed - landed_before != blocks || land_log.size() != blocks) begin
+      fail($sformatf("stream of %0d updates: %0d landed", blocks, landed - landed_before));
+    end else begin
+      if (land_log[0] > first + 3)
+        fail($sformatf("first update landed after %0d cycles", land_log[0] - first));
+      for (int unsigned i = 1; i < blocks; i++) begin
+        if (land_log[i] != land_log[i-1] + 1) begin
+          fail($sformatf(
+               "stream update %0d landed %0d cycles after the one before",
+               i,
+               land_log[i] - land_log[i-1]
+               ));
+          break;
+        end
+      end
+    end
+  endtask
+
   // Train one branch: not-taken, taken, taken must move the counter to strongly taken
   task automatic counter_test();
     sq_pred_update_t upd;
@@ -579,6 +644,7 @@ module tb_bim;
     for (int unsigned i = 0; i < 4; i++) youngest_test();
     for (int unsigned i = 0; i < 4; i++) aged_youngest_test();
     for (int unsigned i = 0; i < 4; i++) counter_test();
+    for (int unsigned i = 0; i < 4; i++) stream_test(64 + 16 * i);
 
     random_traffic(RandomCycles / 2, 60, 1'b0);
     drain();

@@ -90,6 +90,7 @@ module tb_btb;
   int unsigned checked_reads;
   int unsigned last_land_cycle;
   int unsigned last_refuse_cycle;
+  int unsigned land_log[$];
   int unsigned sweep_cycles;
 
   function automatic int unsigned set_of(input sq_vaddr_t pc);
@@ -381,6 +382,7 @@ module tb_btb;
               table_model[int'(set*Ways)+written_way] = sram_wdata[bank][written_way];
               landed++;
               last_land_cycle = cycle;
+              land_log.push_back(cycle);
             end
           end
         end
@@ -537,6 +539,64 @@ module tb_btb;
     if (pending_total() != 0) fail("queued updates did not land behind a busy bank");
   endtask
 
+  // A loop through consecutive packets: prediction reads packet k while the entry of packet k
+  // enters the queue. The queue must write one entry per cycle with no drop and no refused
+  // prediction, because each write falls in a bank that prediction leaves free.
+  task automatic stream_test(input int unsigned blocks);
+    sq_vaddr_t base;
+    sq_vaddr_t pc;
+    sq_pred_update_t upd;
+    int unsigned dropped_before;
+    int unsigned refused_before;
+    int unsigned landed_before;
+    int unsigned first;
+    drain();
+    base = upper_pool[$urandom_range(3)];
+    base[PacketBits+:SetBits] = SetBits'($urandom);
+    enable = 1'b1;
+    land_log.delete();
+    dropped_before = dropped;
+    refused_before = refused;
+    landed_before = landed;
+    first = cycle + 1;
+    for (int unsigned block = 0; block < blocks; block++) begin
+      pc = base + sq_vaddr_t'(block * Cfg.FetchBytes);
+      upd = random_update(-1, 1'b1);
+      upd.pc = pc;
+      upd.meta.btb.hit = 1'b0;
+      req_valid = 1'b1;
+      req_pc = pc;
+      update = upd;
+      step();
+    end
+    idle();
+    drain();
+    if (dropped != dropped_before || refused != refused_before) begin
+      fail($sformatf(
+           "stream of %0d updates: %0d dropped, %0d predictions refused",
+           blocks,
+           dropped - dropped_before,
+           refused - refused_before
+           ));
+    end
+    if (landed - landed_before != blocks || land_log.size() != blocks) begin
+      fail($sformatf("stream of %0d updates: %0d landed", blocks, landed - landed_before));
+    end else begin
+      if (land_log[0] > first + 1)
+        fail($sformatf("first update landed after %0d cycles", land_log[0] - first));
+      for (int unsigned i = 1; i < blocks; i++) begin
+        if (land_log[i] != land_log[i-1] + 1) begin
+          fail($sformatf(
+               "stream update %0d landed %0d cycles after the one before",
+               i,
+               land_log[i] - land_log[i-1]
+               ));
+          break;
+        end
+      end
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -565,6 +625,7 @@ module tb_btb;
     // Corner cases
     for (int unsigned i = 0; i < 8; i++) steal_test();
     for (int unsigned i = 0; i < 4; i++) drop_test();
+    for (int unsigned i = 0; i < 4; i++) stream_test(64 + 16 * i);
 
     // Random traffic on few sets, then on one bank
     random_traffic(RandomCycles / 2, 60, 1'b0);
