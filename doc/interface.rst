@@ -301,7 +301,10 @@ AXI4 read master
 
 Every read is one cache line of 64 bytes: ``len`` is 1 (3 in the small build), ``size`` is the
 full data width, ``burst`` is INCR from the line base, ``cache`` is 0b1111 (write-back, read and
-write allocate) and ``prot`` is 0b100 (instruction, secure, unprivileged). IDs 0 to 3 are used, one per MSHR, so at most four reads are outstanding. Responses with
+write allocate) and ``prot`` is 0b100 (instruction, secure, unprivileged). IDs 0 to 3 are used, one per MSHR, so at most four reads are outstanding. A read is
+either a demand miss or a next-line prefetch, and both look the same on the bus. A prefetch never
+takes the last free ID, so a demand miss always finds one while fewer than three reads are
+outstanding. Responses with
 different IDs may come in any order. ``axi_r_ready_o`` may be low when the data array is busy. A
 response other than OKAY on any beat installs nothing, and a fetch that waits on that line gets an
 instruction access fault.
@@ -430,7 +433,13 @@ Requests that meet
      - both take effect; the redirect must name a block younger than the committed one
    * - predictor update and prediction read of the same SRAM bank
      - the prediction read goes first; the update waits for a free cycle of its bank, and after
-       eight cycles takes the bank for one cycle, in which the prediction sees a miss in that array
+       eight cycles holds S0 for one cycle, in which no prediction read is made
+   * - demand miss on a line whose prefetch is in flight
+     - no second read; the miss waits on the prefetch and takes its data, or its access fault
+   * - demand miss and prefetch wanting an MSHR in the same cycle
+     - the demand miss takes it; the prefetch checks its line again before it retries
+   * - fence.i and a prefetch waiting for its check or its MSHR
+     - the prefetch is dropped and makes no request
    * - update arriving at a full update queue
      - the update is dropped and counted in UPDATE_DROP
    * - register clear and a counted event in the same cycle

@@ -72,8 +72,7 @@ configuration and the bus types.
      - 48, 56 bits
      - 48, 56 bits
 
-The micro-op cache (2048 and 512 micro-ops) and next-line prefetch are specified below as later
-work. Their configuration fields are already in ``sq_cfg_t``.
+The micro-op cache (2048 and 512 micro-ops) is specified below as later work. Their configuration fields are already in ``sq_cfg_t``.
 
 Fetch blocks
 ------------
@@ -429,6 +428,65 @@ misses, each with its own AXI ID. A second miss to a line in an MSHR waits on it
 written into the data array as they arrive, into a pseudo-random victim way, and the line becomes
 valid after its last beat. A refill write blocks a fetch read of the same macro for one cycle.
 
+Next-line prefetch
+~~~~~~~~~~~~~~~~~~
+
+The instruction cache fetches the line after a demand miss before fetch asks for it. A demand miss
+on line ``L`` makes ``L+1`` the prefetch candidate, and so does the first demand hit on a line that
+a prefetch filled, so a run of sequential code keeps one line ahead of fetch with a single demand
+miss at its start. For example, a miss at 0x80001000 requests that line and prefetches 0x80001040.
+The first block that hits in 0x80001040 prefetches 0x80001080, and so on up to the last line of the
+page at 0x80001fc0. The next page starts a new run with its own demand miss.
+
+A demand miss counts as a trigger when an MSHR accepts it, whether the MSHR is new or already holds
+the line. ``L+1`` is the physical line after ``L`` and uses the virtual set after ``L``'s. It must
+lie in the same page as ``L``, by the page size of the ITLB entry that translated the block, so a
+prefetch never touches a page that has not been translated and checked. A trigger on the last line
+of a page makes no candidate.
+
+The cache remembers the set and way of the last four lines that a prefetch filled. An entry is
+removed at its first demand hit, when its way is allocated to another refill, and at fence.i. A
+demand miss that finds its line in a prefetch MSHR turns that MSHR into a demand refill, because
+the miss has already made the next candidate, and the line is not remembered.
+
+There is one candidate at a time, and a newer trigger replaces it. The candidate is checked and
+issued in three steps:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - step
+     - work
+   * - probe
+     - The candidate's set is read from every tag way in a cycle in which fetch does not read the
+       tag array and no refill writes a tag. The candidate waits for such a cycle, so the probe
+       never delays fetch.
+   * - check
+     - In the next cycle the line is present when a valid way of its set holds its tag, and
+       requested when an MSHR that fence.i has not discarded holds it. Either drops the candidate.
+   * - issue
+     - In the cycle after the check the candidate takes a free MSHR, unless a demand miss
+       allocates in that cycle, fewer than two MSHRs are free, or an MSHR now holds the line.
+       After a demand allocation the candidate goes back to the probe, because the line may be
+       filled by the time the port is free again. In the other cases it is dropped.
+
+A demand miss always has the first claim on the allocation port, and a prefetch always leaves one
+MSHR free for a demand miss. Among MSHRs that have not sent their address yet, demand misses go
+out on AXI before prefetches. A prefetch refill otherwise behaves like a demand refill: it uses the
+same victim choice, writes its beats into the data array as they arrive and sets the valid bit after
+its last beat. A bus error on a prefetch installs nothing and reaches only a demand miss that waits
+on that MSHR. A demand miss on a line whose prefetch is in flight waits on that MSHR and sends no
+request of its own.
+
+fence.i drops the candidate and the list of filled lines, and discards a prefetch in flight like
+any other refill. From the fence.i pulse to the next back-end redirect no candidate is made and
+nothing is allocated.
+
+CTRL bit 7 enables prefetch. While it is 0 no candidate is made and a waiting one is dropped, while
+prefetches that already hold an MSHR complete. ICACHE_MISS counts demand misses only, including a
+demand miss that waits on a prefetch in flight.
+
 Pre-decode checks each block against its prediction when the block leaves F2. The redirect is
 registered and reaches the arbiter in the next cycle, while the block is in F3, because pre-decode
 settles too late in the cycle to feed the arbiter and every stage behind it. A redirect in the
@@ -559,8 +617,8 @@ per cycle, because one block is delivered per cycle.
 Later work
 ----------
 
-The micro-op cache with its inclusion rules and next-line prefetch are specified by the
-architecture plan and are not built yet. The rules below are part of their specification and
+The micro-op cache with its inclusion rules is specified by the architecture plan and is not
+built yet. The rules below are part of their specification and
 come from the design review.
 
 - A micro-op cache line stores the pre-decode summary of its block. On a hit it is written to the
@@ -570,5 +628,3 @@ come from the design review.
 - Every instruction-cache eviction and fence.i is applied to the fill buffer and to blocks between
   the instruction-cache read and the fill, cancelling their fills.
 - Micro-ops of a block are released from the queue only after its S2 result.
-- A prefetch of line L+1 is made only when L+1 lies in the same page as L, by the ITLB entry's page
-  size.

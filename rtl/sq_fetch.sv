@@ -31,12 +31,13 @@ module sq_fetch
     output sq_exc_e                         f2_exc_o,
     input  logic                            f2_ready_i,
 
-    // Fences and context
+    // Fences, context and prefetch enable
     input logic fence_i_i,
     input logic sfence_vma_i,
     input sq_priv_e priv_i,
     input sq_satp_mode_e satp_mode_i,
     input sq_asid_t asid_i,
+    input logic prefetch_enable_i,
 
     // Shared TLB
     output logic     tlb_req_valid_o,
@@ -80,6 +81,7 @@ module sq_fetch
   f1_state_e f1_state_q;
   sq_fetch_block_t f1_block_q;
   sq_ppn_t f1_ppn_q;
+  sq_page_size_e f1_size_q;
   sq_exc_e f1_exc_q;
   logic [MshrIdBits-1:0] f1_mshr_q;
   logic f1_new_q;
@@ -91,6 +93,7 @@ module sq_fetch
   logic search_hit;
   sq_ppn_t search_ppn;
   sq_exc_e search_exc;
+  sq_page_size_e search_size;
   logic tlb_fault_valid;
   sq_exc_e tlb_fault_exc;
 
@@ -115,6 +118,7 @@ module sq_fetch
       .search_hit_o   (search_hit),
       .search_ppn_o   (search_ppn),
       .search_exc_o   (search_exc),
+      .search_size_o  (search_size),
       .miss_valid_i   (f1_in_tlb && !search_hit),
       .miss_vpn_i     (f1_block_q.start_pc[VaddrBits-1:PageBits]),
       .fault_valid_o  (tlb_fault_valid),
@@ -155,6 +159,7 @@ module sq_fetch
       .lookup_i          (f1_lookup),
       .lookup_pc_i       (f1_block_q.start_pc),
       .lookup_ppn_i      (f1_ppn_q),
+      .lookup_size_i     (f1_size_q),
       .hit_o             (hit),
       .unknown_o         (unknown),
       .data_o            (f2_data_o),
@@ -167,6 +172,7 @@ module sq_fetch
       .fence_i_i         (fence_i_i),
       .backend_redirect_i(backend_redirect),
       .refill_hold_i     (f1_lookup && !f2_ready_i),
+      .prefetch_enable_i (prefetch_enable_i),
       .axi_ar_valid_o    (axi_ar_valid_o),
       .axi_ar_o          (axi_ar_o),
       .axi_ar_ready_i    (axi_ar_ready_i),
@@ -287,8 +293,10 @@ module sq_fetch
     if (f0_accept) begin
       f1_block_q <= fetch_block_i;
       f1_ppn_q   <= search_ppn;
+      f1_size_q  <= search_size;
     end else if (f1_in_tlb && search_hit) begin
-      f1_ppn_q <= search_ppn;
+      f1_ppn_q  <= search_ppn;
+      f1_size_q <= search_size;
     end
   end
 

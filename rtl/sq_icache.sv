@@ -3,7 +3,10 @@
 // holding it, and the lookup in the next cycle compares the tags with the physical page of the
 // block. Refill beats go straight into the data macros and the tag is written with the first beat.
 // A write wins its macro for the cycle, so a read that met it reports the way as unknown and is
-// issued again.
+// issued again. A demand miss on line L, or the first demand hit on a line that a prefetch filled,
+// makes L+1 the prefetch candidate when it lies in the same page. The candidate's tags are probed in
+// a cycle in which fetch leaves the tag array alone, and it takes a free MSHR only when the line is
+// neither present nor requested and another MSHR stays free for demand misses.
 module sq_icache
   import sq_pkg::*;
 #(
@@ -23,12 +26,13 @@ module sq_icache
     input sq_vaddr_t rd_pc_i,
 
     // Lookup, one cycle after the read
-    input  logic                      lookup_i,
-    input  sq_vaddr_t                 lookup_pc_i,
-    input  sq_ppn_t                   lookup_ppn_i,
-    output logic                      hit_o,
-    output logic                      unknown_o,
-    output logic      [FetchBits-1:0] data_o,
+    input  logic                          lookup_i,
+    input  sq_vaddr_t                     lookup_pc_i,
+    input  sq_ppn_t                       lookup_ppn_i,
+    input  sq_page_size_e                 lookup_size_i,
+    output logic                          hit_o,
+    output logic                          unknown_o,
+    output logic          [FetchBits-1:0] data_o,
 
     // Miss handling
     input  logic                  miss_i,
@@ -46,6 +50,9 @@ module sq_icache
 
     // Refill write hold
     input logic refill_hold_i,
+
+    // Next-line prefetch enable
+    input logic prefetch_enable_i,
 
     // AXI4 read master
     output logic    axi_ar_valid_o,
@@ -71,6 +78,16 @@ module sq_icache
   localparam int unsigned RowBits = $clog2(Rows);
   localparam int unsigned Beats = Cfg.IcacheLineBytes * 8 / Cfg.AxiDataBits;
   localparam int unsigned BeatBits = (Beats > 1) ? $clog2(Beats) : 1;
+  localparam int unsigned LevelBits = 9;
+  localparam int unsigned Filled = Cfg.MshrCount;
+  localparam int unsigned FilledBits = $clog2(Filled);
+
+  typedef enum logic [1:0] {
+    NextIdle  = 2'd0,
+    NextProbe = 2'd1,
+    NextCheck = 2'd2,
+    NextIssue = 2'd3
+  } next_state_e;
 
   if (Cfg.AxiDataBits != FetchBits || PacketsPerLine < Banks) begin : g_geometry_check
     $error("sq_icache: one AXI beat must carry exactly one fetch packet, two or more per line");
@@ -95,10 +112,18 @@ module sq_icache
   logic match;
   logic [MshrIdBits-1:0] match_id;
   logic mshr_free;
+  logic mshr_free_two;
   logic [MshrIdBits-1:0] free_id;
   logic [Ways-1:0] reserved_ways;
   logic alloc;
+  logic demand_alloc;
+  logic prefetch_alloc;
+  logic [LineAddrBits-1:0] alloc_line;
+  logic [SetBits-1:0] alloc_set;
   logic [WayBits-1:0] victim;
+  logic [LineAddrBits-1:0] next_line_q;
+  logic [SetBits-1:0] next_set_q;
+  logic next_requested;
   logic beat_valid;
   logic beat_write;
   logic [BeatBits-1:0] beat_index;
@@ -107,6 +132,7 @@ module sq_icache
   logic [WayBits-1:0] beat_way;
   logic [FetchBits-1:0] beat_data;
   logic done_install;
+  logic done_prefetch;
 
   logic [SetBits-1:0] lookup_set;
   logic [PacketBits-1:0] lookup_packet;
@@ -123,36 +149,45 @@ module sq_icache
       .axi_ar_t(axi_ar_t),
       .axi_r_t (axi_r_t)
   ) u_mshr (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .lookup_line_i  (lookup_line),
-      .lookup_set_i   (lookup_set),
-      .match_o        (match),
-      .match_id_o     (match_id),
-      .free_o         (mshr_free),
-      .free_id_o      (free_id),
-      .reserved_ways_o(reserved_ways),
-      .alloc_i        (alloc),
-      .alloc_way_i    (victim),
-      .discard_i      (fence_i_i),
-      .hold_i         (refill_hold_i),
-      .beat_valid_o   (beat_valid),
-      .beat_write_o   (beat_write),
-      .beat_index_o   (beat_index),
-      .beat_line_o    (beat_line),
-      .beat_set_o     (beat_set),
-      .beat_way_o     (beat_way),
-      .beat_data_o    (beat_data),
-      .done_valid_o   (done_valid_o),
-      .done_id_o      (done_id_o),
-      .done_install_o (done_install),
-      .done_error_o   (done_error_o),
-      .axi_ar_valid_o (axi_ar_valid_o),
-      .axi_ar_o       (axi_ar_o),
-      .axi_ar_ready_i (axi_ar_ready_i),
-      .axi_r_valid_i  (axi_r_valid_i),
-      .axi_r_i        (axi_r_i),
-      .axi_r_ready_o  (axi_r_ready_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .lookup_line_i   (lookup_line),
+      .lookup_set_i    (lookup_set),
+      .match_o         (match),
+      .match_id_o      (match_id),
+      .free_o          (mshr_free),
+      .free_two_o      (mshr_free_two),
+      .free_id_o       (free_id),
+      .probe_line_i    (next_line_q),
+      .probe_set_i     (next_set_q),
+      .probe_match_o   (next_requested),
+      .alloc_i         (alloc),
+      .alloc_prefetch_i(prefetch_alloc),
+      .alloc_line_i    (alloc_line),
+      .alloc_set_i     (alloc_set),
+      .alloc_way_i     (victim),
+      .reserved_ways_o (reserved_ways),
+      .merge_i         (miss_i && match),
+      .discard_i       (fence_i_i),
+      .hold_i          (refill_hold_i),
+      .beat_valid_o    (beat_valid),
+      .beat_write_o    (beat_write),
+      .beat_index_o    (beat_index),
+      .beat_line_o     (beat_line),
+      .beat_set_o      (beat_set),
+      .beat_way_o      (beat_way),
+      .beat_data_o     (beat_data),
+      .done_valid_o    (done_valid_o),
+      .done_id_o       (done_id_o),
+      .done_install_o  (done_install),
+      .done_error_o    (done_error_o),
+      .done_prefetch_o (done_prefetch),
+      .axi_ar_valid_o  (axi_ar_valid_o),
+      .axi_ar_o        (axi_ar_o),
+      .axi_ar_ready_i  (axi_ar_ready_i),
+      .axi_r_valid_i   (axi_r_valid_i),
+      .axi_r_i         (axi_r_i),
+      .axi_r_ready_o   (axi_r_ready_o)
   );
 
   // fence.i window: no allocation until the back end redirects
@@ -167,8 +202,10 @@ module sq_icache
   // Valid bits
   logic [Ways-1:0] valid_q[Sets];
   logic [Ways-1:0] lookup_valid;
+  logic [Ways-1:0] alloc_valid;
 
   assign lookup_valid = valid_q[lookup_set];
+  assign alloc_valid  = valid_q[alloc_set];
 
   // The allocation clear is applied after the fill set and fence.i overrides both
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -178,7 +215,7 @@ module sq_icache
       for (int s = 0; s < Sets; s++) valid_q[s] <= '0;
     end else begin
       if (done_valid_o && done_install) valid_q[beat_set][beat_way] <= 1'b1;
-      if (alloc) valid_q[lookup_set][victim] <= 1'b0;
+      if (alloc) valid_q[alloc_set][victim] <= 1'b0;
     end
   end
 
@@ -193,7 +230,7 @@ module sq_icache
   end
 
   assign free_ways = ~reserved_ways;
-  assign invalid_ways = free_ways & ~lookup_valid;
+  assign invalid_ways = free_ways & ~alloc_valid;
 
   always_comb begin
     logic found;
@@ -215,8 +252,12 @@ module sq_icache
     end
   end
 
-  assign alloc = miss_i && !match && mshr_free && !fence_pending_q && !fence_i_i;
-  assign miss_ack_o = miss_i && (match || alloc);
+  // One allocation per cycle, a demand miss first
+  assign demand_alloc = miss_i && !match && mshr_free && !fence_pending_q && !fence_i_i;
+  assign alloc = demand_alloc || prefetch_alloc;
+  assign alloc_line = demand_alloc ? lookup_line : next_line_q;
+  assign alloc_set = demand_alloc ? lookup_set : next_set_q;
+  assign miss_ack_o = miss_i && (match || demand_alloc);
   assign miss_id_o = match ? match_id : free_id;
 
   // Array ports; a refill write takes the macro and blocks a read of it
@@ -225,6 +266,8 @@ module sq_icache
   logic rd_bank;
   logic [PacketBits-1:0] beat_packet;
   logic [Ways-1:0] tag_write;
+  logic probe_wanted;
+  logic probe;
   logic [Ways-1:0][Banks-1:0] data_write;
   logic [Ways-1:0] blocked_q;
   logic [Ways-1:0][TagBits-1:0] tag_rdata;
@@ -265,9 +308,9 @@ module sq_icache
         .Width(TagBits)
     ) u_tag (
         .clk_i  (clk_i),
-        .req_i  (rd_req_i || tag_write[w]),
+        .req_i  (rd_req_i || tag_write[w] || probe_wanted),
         .we_i   (tag_write[w]),
-        .addr_i (tag_write[w] ? beat_set : rd_set),
+        .addr_i (tag_write[w] ? beat_set : (rd_req_i ? rd_set : next_set_q)),
         .wdata_i(beat_line[LineAddrBits-1-:TagBits]),
         .rdata_o(tag_rdata[w])
     );
@@ -309,6 +352,113 @@ module sq_icache
     for (int w = 0; w < Ways; w++) data_o |= hit_ways[w] ? data_rdata[w][lookup_bank] : '0;
   end
 
+  // Lines filled by a prefetch and not yet hit, by set and way
+  logic [Filled-1:0] filled_valid_q;
+  logic [Filled-1:0][SetBits-1:0] filled_set_q;
+  logic [Filled-1:0][WayBits-1:0] filled_way_q;
+  logic [FilledBits-1:0] filled_ptr_q;
+  logic [Filled-1:0] filled_hit;
+  logic [Filled-1:0] filled_replaced;
+  logic filled_record;
+
+  always_comb begin
+    for (int e = 0; e < Filled; e++) begin
+      filled_hit[e] = filled_valid_q[e] && filled_set_q[e] == lookup_set &&
+          hit_ways[filled_way_q[e]];
+      filled_replaced[e] = filled_valid_q[e] && alloc && filled_set_q[e] == alloc_set &&
+          filled_way_q[e] == victim;
+    end
+  end
+
+  assign filled_record = done_valid_o && done_install && done_prefetch;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      filled_valid_q <= '0;
+      filled_ptr_q   <= '0;
+    end else if (fence_i_i) begin
+      filled_valid_q <= '0;
+    end else begin
+      filled_valid_q <= filled_valid_q & ~filled_hit & ~filled_replaced;
+      if (filled_record) begin
+        filled_valid_q[filled_ptr_q] <= 1'b1;
+        filled_ptr_q <= filled_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (filled_record) begin
+      filled_set_q[filled_ptr_q] <= beat_set;
+      filled_way_q[filled_ptr_q] <= beat_way;
+    end
+  end
+
+  // Prefetch trigger, only inside the page of the lookup
+  logic page_last;
+  logic trigger;
+
+  always_comb begin
+    unique case (lookup_size_i)
+      SqPage2M: page_last = &lookup_pc_i[PageBits+LevelBits-1:LineOffsetBits];
+      SqPage1G: page_last = &lookup_pc_i[PageBits+2*LevelBits-1:LineOffsetBits];
+      SqPage512G: page_last = &lookup_pc_i[PageBits+3*LevelBits-1:LineOffsetBits];
+      default: page_last = &lookup_pc_i[PageBits-1:LineOffsetBits];
+    endcase
+  end
+
+  assign trigger = prefetch_enable_i && !fence_pending_q && !fence_i_i && !page_last &&
+      ((miss_i && miss_ack_o) || filled_hit != '0);
+
+  // Candidate: probe its tags, check, then ask for an MSHR
+  next_state_e next_state_q;
+  logic next_present;
+
+  assign probe_wanted = next_state_q == NextProbe && tag_write == '0;
+  assign probe = probe_wanted && !rd_req_i;
+
+  always_comb begin
+    next_present = 1'b0;
+    for (int w = 0; w < Ways; w++) begin
+      if (valid_q[next_set_q][w] && tag_rdata[w] == next_line_q[LineAddrBits-1-:TagBits]) begin
+        next_present = 1'b1;
+      end
+    end
+  end
+
+  // The victim could be the way that F1 offers to a stalled F2, so we wait while F1 holds a packet.
+  // A demand allocation or a held packet in the issue cycle sends the candidate back to the probe,
+  // because the line may be filled by the time the allocation port is free again.
+  assign prefetch_alloc = next_state_q == NextIssue && prefetch_enable_i && !demand_alloc &&
+      !refill_hold_i && mshr_free_two && !next_requested && !fence_pending_q && !fence_i_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_state_q <= NextIdle;
+    end else if (fence_i_i || !prefetch_enable_i) begin
+      next_state_q <= NextIdle;
+    end else if (trigger) begin
+      next_state_q <= NextProbe;
+    end else begin
+      unique case (next_state_q)
+        NextProbe: if (probe) next_state_q <= NextCheck;
+        NextCheck: next_state_q <= (next_present || next_requested) ? NextIdle : NextIssue;
+        NextIssue: begin
+          if ((demand_alloc || refill_hold_i) && !next_requested) next_state_q <= NextProbe;
+          else next_state_q <= NextIdle;
+        end
+        default:   ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (trigger) begin
+      next_line_q <= lookup_line + 1'b1;
+      next_set_q  <= lookup_set + 1'b1;
+    end
+  end
+
   // Assertions
   logic read_q;
 
@@ -326,8 +476,25 @@ module sq_icache
   else $error("%m: line present in two ways");
 
   a_alloc_only_on_miss :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> !match)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) demand_alloc |-> !match)
   else $error("%m: allocation for a line already in an MSHR");
+
+  a_one_alloc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(demand_alloc && prefetch_alloc))
+  else $error("%m: demand miss and prefetch allocated together");
+
+  a_probe_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) probe |-> !rd_req_i && tag_write == '0)
+  else $error("%m: prefetch probe met a fetch read or a tag write");
+
+  a_probe_no_lookup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) probe |=> !lookup_i)
+  else $error("%m: lookup in the cycle after a prefetch probe");
+
+  a_prefetch_enabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prefetch_alloc |-> prefetch_enable_i && !fence_pending_q && !fence_i_i)
+  else $error("%m: prefetch allocated while disabled or after fence.i");
 
   a_valid_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(

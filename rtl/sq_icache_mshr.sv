@@ -1,7 +1,9 @@
 // Miss status holding registers and the AXI4 read master of the instruction cache.
 // Each MSHR owns the AXI ID equal to its index and fetches one line as an INCR burst from the line
 // base, so beats arrive in line order per ID and IDs may interleave. Beats are handed to the cache
-// arrays as they arrive. fence.i marks every busy MSHR discarded: it drains its burst, writes
+// arrays as they arrive. An MSHR holds a demand miss or a next-line prefetch, and a demand miss that
+// finds its line in a prefetch MSHR turns it into a demand refill. Address requests of demand misses
+// go out ahead of prefetches. fence.i marks every busy MSHR discarded: it drains its burst, writes
 // nothing, never matches a new miss and reports neither a fill nor an error.
 module sq_icache_mshr
   import sq_pkg::*;
@@ -28,12 +30,22 @@ module sq_icache_mshr
     output logic                    match_o,
     output logic [  MshrIdBits-1:0] match_id_o,
     output logic                    free_o,
+    output logic                    free_two_o,
     output logic [  MshrIdBits-1:0] free_id_o,
-    output logic [        Ways-1:0] reserved_ways_o,
 
-    // Allocation of the free MSHR to the lookup line
-    input logic               alloc_i,
-    input logic [WayBits-1:0] alloc_way_i,
+    // Lookup by the prefetch candidate
+    input  logic [LineAddrBits-1:0] probe_line_i,
+    input  logic [     SetBits-1:0] probe_set_i,
+    output logic                    probe_match_o,
+
+    // Allocation of the free MSHR; a demand miss that matched takes over a prefetch
+    input  logic                    alloc_i,
+    input  logic                    alloc_prefetch_i,
+    input  logic [LineAddrBits-1:0] alloc_line_i,
+    input  logic [     SetBits-1:0] alloc_set_i,
+    input  logic [     WayBits-1:0] alloc_way_i,
+    output logic [        Ways-1:0] reserved_ways_o,
+    input  logic                    merge_i,
 
     // fence.i
     input logic discard_i,
@@ -55,6 +67,7 @@ module sq_icache_mshr
     output logic [MshrIdBits-1:0] done_id_o,
     output logic                  done_install_o,
     output logic                  done_error_o,
+    output logic                  done_prefetch_o,
 
     // AXI4 read master
     output logic    axi_ar_valid_o,
@@ -73,24 +86,29 @@ module sq_icache_mshr
   logic [Mshrs-1:0] sent_q;
   logic [Mshrs-1:0] discard_q;
   logic [Mshrs-1:0] error_q;
+  logic [Mshrs-1:0] prefetch_q;
   logic [LineAddrBits-1:0] line_q[Mshrs];
   logic [SetBits-1:0] set_q[Mshrs];
   logic [WayBits-1:0] way_q[Mshrs];
   logic [BeatBits-1:0] beat_q[Mshrs];
   logic run_q;
 
-  // Lookup
+  // Lookups
+  logic [Mshrs-1:0] live;
   logic [Mshrs-1:0] match_vec;
+  logic [Mshrs-1:0] probe_vec;
+  logic [$clog2(Mshrs+1)-1:0] free_count;
 
   always_comb begin
     match_o = 1'b0;
     match_id_o = '0;
     free_o = 1'b0;
     free_id_o = '0;
-    reserved_ways_o = '0;
+    free_count = '0;
     for (int m = Mshrs - 1; m >= 0; m--) begin
-      match_vec[m] = valid_q[m] && !discard_q[m] && line_q[m] == lookup_line_i &&
-          set_q[m] == lookup_set_i;
+      live[m] = valid_q[m] && !discard_q[m];
+      match_vec[m] = live[m] && line_q[m] == lookup_line_i && set_q[m] == lookup_set_i;
+      probe_vec[m] = live[m] && line_q[m] == probe_line_i && set_q[m] == probe_set_i;
       if (match_vec[m]) begin
         match_o = 1'b1;
         match_id_o = MshrIdBits'(m);
@@ -99,9 +117,20 @@ module sq_icache_mshr
         free_o = 1'b1;
         free_id_o = MshrIdBits'(m);
       end
-      if (valid_q[m] && !discard_q[m] && set_q[m] == lookup_set_i) reserved_ways_o[way_q[m]] = 1'b1;
+      free_count = free_count + $bits(free_count)'(!valid_q[m]);
     end
   end
+
+  // Ways that live refills of the allocation set will write
+  always_comb begin
+    reserved_ways_o = '0;
+    for (int m = 0; m < Mshrs; m++) begin
+      if (valid_q[m] && !discard_q[m] && set_q[m] == alloc_set_i) reserved_ways_o[way_q[m]] = 1'b1;
+    end
+  end
+
+  assign free_two_o = free_count >= $bits(free_count)'(2);
+  assign probe_match_o = probe_vec != '0;
 
   // Address channel, held on one MSHR from the first cycle of valid until ready
   logic ar_lock_q;
@@ -112,10 +141,14 @@ module sq_icache_mshr
 
   assign unsent = valid_q & ~sent_q;
 
+  // Lowest unsent MSHR, a demand miss before any prefetch
   always_comb begin
     ar_first = '0;
     for (int m = Mshrs - 1; m >= 0; m--) begin
       if (unsent[m]) ar_first = MshrIdBits'(m);
+    end
+    for (int m = Mshrs - 1; m >= 0; m--) begin
+      if (unsent[m] && !prefetch_q[m]) ar_first = MshrIdBits'(m);
     end
   end
 
@@ -166,6 +199,7 @@ module sq_icache_mshr
   assign done_id_o = r_id;
   assign done_install_o = !discard_q[r_id] && !discard_i && !error_q[r_id] && !beat_error;
   assign done_error_o = !discard_q[r_id] && !discard_i && (error_q[r_id] || beat_error);
+  assign done_prefetch_o = prefetch_q[r_id];
 
   // MSHR state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -175,6 +209,7 @@ module sq_icache_mshr
       sent_q <= '0;
       discard_q <= '0;
       error_q <= '0;
+      prefetch_q <= '0;
       for (int m = 0; m < Mshrs; m++) beat_q[m] <= '0;
     end else begin
       run_q <= 1'b1;
@@ -189,11 +224,14 @@ module sq_icache_mshr
 
       if (discard_i) discard_q <= discard_q | valid_q;
 
+      if (merge_i) prefetch_q[match_id_o] <= 1'b0;
+
       if (alloc_i) begin
         valid_q[free_id_o] <= 1'b1;
         sent_q[free_id_o] <= 1'b0;
         discard_q[free_id_o] <= 1'b0;
         error_q[free_id_o] <= 1'b0;
+        prefetch_q[free_id_o] <= alloc_prefetch_i;
         beat_q[free_id_o] <= '0;
       end
     end
@@ -201,8 +239,8 @@ module sq_icache_mshr
 
   always_ff @(posedge clk_i) begin
     if (alloc_i) begin
-      line_q[free_id_o] <= lookup_line_i;
-      set_q[free_id_o]  <= lookup_set_i;
+      line_q[free_id_o] <= alloc_line_i;
+      set_q[free_id_o]  <= alloc_set_i;
       way_q[free_id_o]  <= alloc_way_i;
     end
   end
@@ -233,6 +271,20 @@ module sq_icache_mshr
   a_alloc_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> free_o && !discard_i)
   else $error("%m: allocation without a free MSHR or during fence.i");
+
+  a_prefetch_leaves_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i && alloc_prefetch_i |-> free_two_o)
+  else $error("%m: prefetch took the last free MSHR");
+
+  a_prefetch_not_requested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_i && alloc_prefetch_i |-> !probe_match_o && alloc_line_i == probe_line_i &&
+      alloc_set_i == probe_set_i)
+  else $error("%m: prefetch of a line already requested");
+
+  a_merge_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) merge_i |-> match_o)
+  else $error("%m: merge without a matching MSHR");
 
   a_alloc_way_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> !reserved_ways_o[alloc_way_i])

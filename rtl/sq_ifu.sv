@@ -217,6 +217,7 @@ module sq_ifu
       .priv_i         (priv_i),
       .satp_mode_i    (satp_mode_i),
       .asid_i         (asid_i),
+      .prefetch_enable_i(prefetch_enable),
       .tlb_req_valid_o(tlb_req_valid_o),
       .tlb_req_o      (tlb_req_o),
       .tlb_req_ready_i(tlb_req_ready_i),
@@ -367,7 +368,7 @@ module sq_ifu
 
   // Enables of the units that are not built yet
   logic unused_enables;
-  assign unused_enables = ^{tage_enable, ras_enable, ind_enable, uopc_enable, prefetch_enable};
+  assign unused_enables = ^{tage_enable, ras_enable, ind_enable, uopc_enable};
 
   // Port behaviour in reset
   a_quiet_in_reset :

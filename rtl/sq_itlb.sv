@@ -21,10 +21,11 @@ module sq_itlb
     input sq_asid_t asid_i,
 
     // Search
-    input  sq_vaddr_t search_pc_i,
-    output logic      search_hit_o,
-    output sq_ppn_t   search_ppn_o,
-    output sq_exc_e   search_exc_o,
+    input  sq_vaddr_t     search_pc_i,
+    output logic          search_hit_o,
+    output sq_ppn_t       search_ppn_o,
+    output sq_exc_e       search_exc_o,
+    output sq_page_size_e search_size_o,
 
     // Miss of the block in F1
     input  logic    miss_valid_i,
@@ -159,6 +160,7 @@ module sq_itlb
 
   assign search_hit_o = noncanonical || |hit_vec;
   assign search_ppn_o = merge_ppn(hit_ppn, search_vpn[3*LevelBits-1:0], hit_size);
+  assign search_size_o = hit_size;
   assign search_exc_o = noncanonical ? SqExcPageFault : (|hit_vec ? permission(
       hit_x, hit_u, hit_pmp_x, priv_i, cur_bare
   ) : SqExcNone);

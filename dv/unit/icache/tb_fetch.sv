@@ -51,41 +51,43 @@ module tb;
   logic axi_r_ready;
   logic icache_miss;
   logic itlb_miss;
+  logic prefetch_enable = 1'b1;
 
   sq_fetch #(
       .Cfg    (Cfg),
       .axi_r_t(axi_r_t)
   ) dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .fetch_valid_i  (fetch_valid),
-      .fetch_block_i  (fetch_block),
-      .fetch_ready_o  (fetch_ready),
-      .redirect_i     (redirect),
-      .ftq_head_i     (ftq_head),
-      .f2_valid_o     (f2_valid),
-      .f2_block_o     (f2_block),
-      .f2_data_o      (f2_data),
-      .f2_exc_o       (f2_exc),
-      .f2_ready_i     (f2_ready),
-      .fence_i_i      (fence_i),
-      .sfence_vma_i   (sfence_vma),
-      .priv_i         (priv),
-      .satp_mode_i    (satp_mode),
-      .asid_i         (asid),
-      .tlb_req_valid_o(tlb_req_valid),
-      .tlb_req_o      (tlb_req),
-      .tlb_req_ready_i(tlb_req_ready),
-      .tlb_rsp_valid_i(tlb_rsp_valid),
-      .tlb_rsp_i      (tlb_rsp),
-      .axi_ar_valid_o (axi_ar_valid),
-      .axi_ar_o       (axi_ar),
-      .axi_ar_ready_i (axi_ar_ready),
-      .axi_r_valid_i  (axi_r_valid),
-      .axi_r_i        (axi_r),
-      .axi_r_ready_o  (axi_r_ready),
-      .icache_miss_o  (icache_miss),
-      .itlb_miss_o    (itlb_miss)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .fetch_valid_i    (fetch_valid),
+      .fetch_block_i    (fetch_block),
+      .fetch_ready_o    (fetch_ready),
+      .redirect_i       (redirect),
+      .ftq_head_i       (ftq_head),
+      .f2_valid_o       (f2_valid),
+      .f2_block_o       (f2_block),
+      .f2_data_o        (f2_data),
+      .f2_exc_o         (f2_exc),
+      .f2_ready_i       (f2_ready),
+      .fence_i_i        (fence_i),
+      .sfence_vma_i     (sfence_vma),
+      .priv_i           (priv),
+      .satp_mode_i      (satp_mode),
+      .asid_i           (asid),
+      .prefetch_enable_i(prefetch_enable),
+      .tlb_req_valid_o  (tlb_req_valid),
+      .tlb_req_o        (tlb_req),
+      .tlb_req_ready_i  (tlb_req_ready),
+      .tlb_rsp_valid_i  (tlb_rsp_valid),
+      .tlb_rsp_i        (tlb_rsp),
+      .axi_ar_valid_o   (axi_ar_valid),
+      .axi_ar_o         (axi_ar),
+      .axi_ar_ready_i   (axi_ar_ready),
+      .axi_r_valid_i    (axi_r_valid),
+      .axi_r_i          (axi_r),
+      .axi_r_ready_o    (axi_r_ready),
+      .icache_miss_o    (icache_miss),
+      .itlb_miss_o      (itlb_miss)
   );
 
   // Random numbers, the same sequence in every simulator
@@ -250,6 +252,8 @@ module tb;
   int axi_lat_max = 25;
   int r_prob = 80;
   logic fence_on_last_beat = 1'b0;
+  logic [55:0] slow_line = '1;
+  int slow_lat = 0;
 
   // Requests from the directed sequences, taken by the environment at the next cycle
   logic req_fence = 1'b0;
@@ -301,6 +305,7 @@ module tb;
   int last_r_id;
   logic ar_wait_q;
   sq_axi_ar_t ar_q;
+  logic [55:0] ar_log[$];
 
   // Coverage and statistics
   int n_delivered = 0;
@@ -730,6 +735,8 @@ module tb;
       b.beat = 0;
       b.error_beat = bus_error_line(axi_ar.addr) ? int'(axi_ar.addr[13]) * (Beats - 1) : -1;
       b.ready = cycle + axi_lat_min + rnd(axi_lat_max - axi_lat_min + 1);
+      if (axi_ar.addr == slow_line) b.ready = cycle + slow_lat;
+      ar_log.push_back(axi_ar.addr);
       for (int i = 0; i < Beats; i++)
       b.data[i] = mem_packet(axi_ar.addr + 56'(i * FetchBytes), mem_version);
       for (int i = Beats; i < 4; i++) b.data[i] = '0;
@@ -1037,9 +1044,149 @@ module tb;
     end
   endtask
 
+  // Next-line prefetch. Expected requests follow the rule: a demand miss on line L, or the first
+  // demand hit on a line that a prefetch filled, requests L+1 when it lies in the same page and is
+  // neither present nor requested.
+  function automatic int ar_count(input logic [55:0] line);
+    int n;
+    n = 0;
+    foreach (ar_log[i]) if (ar_log[i] == line) n++;
+    return n;
+  endfunction
+
+  task automatic wait_bursts();
+    int t;
+    t = 0;
+    while ((bursts.size() != 0 || axi_ar_valid) && t < 3000) begin
+      wait_cycles(1);
+      t++;
+    end
+    if (t == 3000) fail("refills did not drain");
+    wait_cycles(20);
+  endtask
+
+  task automatic flush_cache();
+    wait_bursts();
+    req_fence = 1'b1;
+    wait_cycles(3);
+    req_redirect = SqSrcBackend;
+    wait_cycles(2);
+    wait_idle();
+    ar_log.delete();
+  endtask
+
+  task automatic expect_requests(input string what, input logic [55:0] lines[$]);
+    if (ar_log.size() != lines.size()) begin
+      fail($sformatf("%s: %0d line requests, expected %0d", what, ar_log.size(), lines.size()));
+    end
+    foreach (lines[i]) begin
+      if (ar_count(lines[i]) != 1) begin
+        fail($sformatf(
+             "%s: line %h requested %0d times, expected once", what, lines[i], ar_count(lines[i])));
+      end
+    end
+  endtask
+
+  task automatic test_prefetch();
+    sq_exc_e exc;
+    logic [55:0] paddr;
+    logic [55:0] next_paddr;
+    int misses;
+    int delivered;
+    quiet();
+    set_context(SqPrivM, SqSatpBare, 16'd1, 1'b0, 1'b1, 1'b1);
+    axi_lat_min = 4;
+    axi_lat_max = 12;
+    r_prob = 100;
+
+    // A miss on the last line of a page requests nothing beyond it
+    flush_cache();
+    fetch_once(48'h40_2fc4);
+    wait_bursts();
+    expect_requests("miss on the last line of a page", '{56'h40_2fc0});
+
+    // A miss starts the stream, and each first hit on a prefetched line extends it
+    flush_cache();
+    misses = n_icache_miss;
+    fetch_once(48'h40_2e00);
+    wait_bursts();
+    fetch_once(48'h40_2e42);
+    wait_bursts();
+    fetch_once(48'h40_2e80);
+    wait_bursts();
+    fetch_once(48'h40_2e8c);
+    wait_bursts();
+    expect_requests("sequential lines", '{56'h40_2e00, 56'h40_2e40, 56'h40_2e80, 56'h40_2ec0});
+    if (n_icache_miss != misses + 1) fail("prefetched lines missed");
+
+    // The demand miss on L+1 meets the prefetch of L+1 in flight and waits on it
+    flush_cache();
+    misses = n_icache_miss;
+    slow_line = 56'h40_2d40;
+    slow_lat = 150;
+    delivered = n_delivered;
+    once_pcs.push_back(48'h40_2d00);
+    once_pcs.push_back(48'h40_2d40);
+    wait_for("both blocks", n_delivered, delivered + 2);
+    wait_idle();
+    wait_bursts();
+    slow_line = '1;
+    expect_requests("demand miss on a line being prefetched",
+                    '{56'h40_2d00, 56'h40_2d40, 56'h40_2d80});
+    if (n_icache_miss != misses + 2) fail("demand miss on a line in flight not counted");
+
+    // fence.i discards the prefetch in flight; the line is fetched again with the new code
+    flush_cache();
+    slow_line = 56'h40_2b40;
+    slow_lat  = 200;
+    fetch_once(48'h40_2b00);
+    wait_cycles(20);
+    if (ar_count(56'h40_2b40) != 1) fail("prefetch before fence.i not requested");
+    req_fence = 1'b1;
+    wait_cycles(4);
+    req_redirect = SqSrcBackend;
+    wait_cycles(2);
+    slow_line = '1;
+    fetch_once(48'h40_2b40);
+    wait_bursts();
+    if (ar_count(56'h40_2b40) != 2) fail("line prefetched before fence.i not fetched again");
+
+    // Inside a 2 MiB page the next line is requested across a 4 KiB boundary, and the last line
+    // of the 2 MiB page requests nothing beyond it
+    set_context(SqPrivU, SqSatpSv39, 16'd1, 1'b0, 1'b1, 1'b1);
+    flush_cache();
+    fetch_once(48'h4000_0fc0);
+    wait_bursts();
+    expect_block(48'h4000_0fc0, exc, paddr);
+    expect_block(48'h4000_1000, exc, next_paddr);
+    expect_requests("miss before a 4 KiB boundary of a 2 MiB page", '{paddr, next_paddr});
+    flush_cache();
+    fetch_once(48'h401f_ffc0);
+    wait_bursts();
+    expect_block(48'h401f_ffc0, exc, paddr);
+    expect_requests("miss on the last line of a 2 MiB page", '{paddr});
+    set_context(SqPrivM, SqSatpBare, 16'd1, 1'b0, 1'b1, 1'b1);
+
+    // Disabled: a miss requests its own line only
+    flush_cache();
+    prefetch_enable = 1'b0;
+    fetch_once(48'h40_2a00);
+    wait_bursts();
+    fetch_once(48'h40_2a40);
+    wait_bursts();
+    expect_requests("prefetch disabled", '{56'h40_2a00, 56'h40_2a40});
+    prefetch_enable = 1'b1;
+
+    axi_lat_min = 2;
+    axi_lat_max = 25;
+    r_prob = 80;
+  endtask
+
   initial begin
     int cycles;
     int seed;
+    int ar_before;
+    int miss_before;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 200000;
     if ($test$plusargs("trace")) trace = 1'b1;
     if ($value$plusargs("seed=%d", seed)) rng_state = rng_state ^ (longint'(seed) * 64'h9e37_79b9);
@@ -1057,8 +1204,21 @@ module tb;
     test_fence();
     test_bus_error();
     test_stale();
+    test_prefetch();
     for (int i = 0; i < 4; i++) test_reset();
     random_phase(cycles, 0);
+
+    // Without prefetch every request is a demand miss
+    quiet();
+    wait_bursts();
+    prefetch_enable = 1'b0;
+    ar_before = n_ar;
+    miss_before = n_icache_miss;
+    random_phase(cycles / 4, 0);
+    quiet();
+    wait_bursts();
+    if (n_ar - ar_before > n_icache_miss - miss_before) fail("more refills than demand misses");
+    prefetch_enable = 1'b1;
     for (int i = 0; i < 2; i++) test_reset();
     random_phase(cycles / 4, 1);
     quiet();
@@ -1077,7 +1237,6 @@ module tb;
     $display("fence.i %0d (on a last beat %0d), resets %0d, F2 stall cycles %0d", n_fence,
              n_fence_last_beat, n_reset, n_f2_stall);
 
-    if (n_ar > n_icache_miss) fail("more refills than demand misses");
     if (n_tlb_req > n_itlb_miss + n_stale) fail("more walks than ITLB misses and stale walks");
     if (n_data < 1000 || n_page_fault < 20 || n_access_fault < 20 || n_bus_fault < 5 ||
         n_noncanonical < 5 || n_f1_kill < 20 || n_stale < 3 || n_interleave < 10 ||
