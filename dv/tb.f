@@ -1,6 +1,7 @@
 dv/ref/sq_ref_pkg.sv
 dv/tb/sq_tb_pkg.sv
 dv/tb/sq_tb_cover_pkg.sv
+dv/tb/sq_tb_uopc_pkg.sv
 dv/tb/sq_tb_axi_mem.sv
 dv/tb/sq_tb_walker.sv
 dv/tb/sq_tb_backend.sv
@@ -9,5 +10,9 @@ dv/tb/sq_tb_cover_fetch.sv
 dv/tb/sq_tb_cover_predecode.sv
 dv/tb/sq_tb_cover_redirects.sv
 dv/tb/sq_tb_cover_updq.sv
+dv/tb/sq_tb_cover_uopc.sv
+dv/tb/sq_tb_icache_watch.sv
+dv/tb/sq_tb_uopc_incl.sv
 dv/tb/sq_tb_cover_bind.sv
+dv/tb/sq_tb_check_bind.sv
 dv/tb/tb.sv

@@ -121,13 +121,18 @@ module sq_tb_backend
   longint unsigned sfences;
   longint unsigned fused;
   int penalties[$];
+  int penalties_uopc[$];
+  int penalties_icache[$];
+  longint unsigned penalties_refill;
   bit penalty_armed;
   bit penalty_clean;
   longint unsigned penalty_start;
+  time penalty_since;
   longint unsigned delivery_start;
   longint unsigned delivery_count;
   bit delivery_started;
   longint unsigned reset_cycle;
+  longint unsigned insns_at_reset;
 
   function automatic int age(int idx);
     return int'(sq_ftq_age(FtqIdxBits'(idx), FtqIdxBits'(head), FtqEntries));
@@ -189,6 +194,7 @@ module sq_tb_backend
     blocks_committed = 0;
     progress_cycle = cycle;
     reset_cycle = cycle;
+    insns_at_reset = insns_checked;
     ref_model = new(FetchBytes == 16);
     gshare_model = new(FetchBytes == 16);
     pagemap.build(image, touched_pages, code_lines, memory, rng, knobs);
@@ -234,6 +240,7 @@ module sq_tb_backend
       for (int s = 0; s < trace.insns[t].store_count; s++) begin
         sq_tb_store_t store = trace.stores[trace.insns[t].first_store+s];
         memory.write(pagemap.to_physical(store.addr), store.size, store.data);
+        sq_tb_uopc_pkg::code_store(pagemap.to_physical(store.addr));
       end
     end
     if (last_index + 1 > stores_applied) stores_applied = last_index + 1;
@@ -282,6 +289,7 @@ module sq_tb_backend
       penalty_armed = 1;
       penalty_clean = 1;
       penalty_start = cycle;
+      penalty_since = sq_tb_uopc_pkg::now();
     end
   endfunction
 
@@ -391,7 +399,17 @@ module sq_tb_backend
     progress_cycle = cycle;
     uops_checked++;
     if (penalty_armed) begin
-      if (penalty_clean) penalties.push_back(int'(arrival_cycle - penalty_start));
+      if (penalty_clean) begin
+        int penalty = int'(arrival_cycle - penalty_start);
+        penalties.push_back(penalty);
+
+        // Where the target block came from, by its first micro-op cache lookup and its I-cache line
+        if (sq_tb_uopc_pkg::first_lookup_hit(record.idx, pc_start[record.idx], penalty_since))
+          penalties_uopc.push_back(penalty);
+        else if (sq_tb_uopc_pkg::icache_missed_since(pc_start[record.idx], penalty_since))
+          penalties_refill++;
+        else penalties_icache.push_back(penalty);
+      end
       penalty_armed = 0;
     end
     if (delivery_started && arrival_cycle < delivery_start + knobs.delivery_cycles)
@@ -609,6 +627,7 @@ module sq_tb_backend
     fences = 0;
     sfences = 0;
     fused = 0;
+    penalties_refill = 0;
     uops_dropped = 0;
     insns_checked = 0;
     uops_checked = 0;

@@ -34,3 +34,17 @@ bind sq_pred_updq sq_tb_cover_updq u_cover_updq (
     .pred_valid_i(pred_valid_i),
     .pred_grant_i(pred_grant_o)
 );
+
+bind sq_uopc sq_tb_cover_uopc #(
+    .Cfg(Cfg)
+) u_cover_uopc (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .hit_taken_i   (hit_taken_i),
+    .miss_taken_i  (miss_taken_i),
+    .lookup_block_i(lookup_block_i),
+    .lookup_ppn_i  (lookup_ppn_i),
+    .fence_i_i     (fence_i_i),
+    .evict_valid_i (evict_valid_i),
+    .evict_set_i   (evict_set_i)
+);

@@ -2,9 +2,9 @@
 package sq_tb_cover_pkg;
   import sq_tb_pkg::*;
 
-  // CoverFenceIUopCache and CoverRasOverflowMispredict wait for the micro-op cache and the return
-  // stack. Their monitors will call sq_tb_cover_watch and sq_tb_cover_hit like the others, and
-  // until then a test that names one of them fails.
+  // CoverFenceIUopCache is watched only when the design holds the micro-op cache, whose monitor
+  // binds to it, and CoverRasOverflowMispredict waits for the return stack. A test that names a
+  // point that nothing watches fails.
   typedef enum int unsigned {
     CoverStraddleItlbMiss,
     CoverStraddleFault,

@@ -67,6 +67,7 @@ module tb;
   longint unsigned axi_reads;
   longint unsigned axi_errors;
   longint unsigned tlb_requests;
+  longint unsigned icache_misses;
 
   // Design under test
   `SQ_TB_DUT u_dut (
@@ -207,6 +208,11 @@ module tb;
     return $sformatf("%0.1f %%", 100.0 * real'(part) / real'(whole));
   endfunction
 
+  function automatic string per_thousand(longint unsigned part, longint unsigned whole);
+    if (whole == 0) return "n/a";
+    return $sformatf("%0.2f", 1000.0 * real'(part) / real'(whole));
+  endfunction
+
   // Counters after the run, frozen first so that they can be compared exactly
   task automatic check_counters();
     logic [63:0] value[12];
@@ -268,6 +274,7 @@ module tb;
     if (axi_reads != 0 && value[6] == 0) sq_tb_error("ICACHE_MISS is 0 after AXI reads");
     if (tlb_requests != 0 && value[7] == 0) sq_tb_error("ITLB_MISS is 0 after TLB requests");
     if (value[11] != 64'h2) sq_tb_error($sformatf("PERF_CTRL read %h after freeze", value[11]));
+    icache_misses = value[6];
 
     // Clear while frozen: every counter reads 0
     u_regs.expect_write(RegPerfCtrl, 64'h3, 0);
@@ -281,12 +288,28 @@ module tb;
     if (value[10] == 0 || error) sq_tb_error("CYCLES does not count after unfreezing");
   endtask
 
+  function automatic void report_penalty(string source, int samples[$], int unsigned limit);
+    int sorted[$] = samples;
+    if (sorted.size() == 0) begin
+      $display("MEASURE redirect penalty, %s [%s]: no mispredict with the back end ready", source,
+               knobs.make_target);
+      return;
+    end
+    sorted.sort();
+    $display(
+        "MEASURE redirect penalty, %s [%s]: min %0d, median %0d, max %0d cycles over %0d %s %0d",
+        source, knobs.make_target, sorted[0], sorted[sorted.size()/2], sorted[$], sorted.size(),
+        "mispredicts, limit", limit);
+  endfunction
+
   task automatic report();
     int sorted[$];
     real ref_mpki;
     real gshare_mpki;
     real rtl_mpki;
     longint unsigned insns = u_backend.ref_model.insns();
+    longint unsigned run_insns = u_backend.insns_checked - u_backend.insns_at_reset;
+    string prefetch;
     $display(
         "SQ-TB: %0d instructions in %0d cycles (%0d micro-ops checked, %0d fused, %0d dropped)",
         u_backend.insns_checked, u_backend.cycle, u_backend.uops_checked, u_backend.fused,
@@ -306,6 +329,17 @@ module tb;
                knobs.make_target, sorted[0], sorted[sorted.size()/2], sorted[$], sorted.size(),
                "mispredicts with the back end ready");
     end
+    if (sq_tb_uopc_pkg::uopc_watched) begin
+      report_penalty("micro-op cache hit", u_backend.penalties_uopc, 4);
+      report_penalty("instruction-cache hit", u_backend.penalties_icache, 8);
+      $display("SQ-TB: %0d mispredict targets missed the instruction cache and are in neither",
+               u_backend.penalties_refill);
+    end
+    if (knobs.ctrl[7]) prefetch = "on";
+    else prefetch = "off";
+    $display("MEASURE demand misses [%s]: %0d in %0d instructions, %s per thousand, %s %s",
+             knobs.make_target, icache_misses, run_insns, per_thousand(icache_misses, run_insns),
+             "next-line prefetch", prefetch);
     if (knobs.delivery_after != 0) begin
       if (u_backend.delivery_started &&
           u_backend.cycle >= u_backend.delivery_start + knobs.delivery_cycles) begin

@@ -1,0 +1,105 @@
+// Micro-op cache and instruction-cache events seen at unit ports, shared by the monitors, the
+// inclusion checker and the back-end model
+package sq_tb_uopc_pkg;
+  import sq_tb_pkg::*;
+  import sq_tb_cover_pkg::*;
+
+  // Set when a monitor is bound to the micro-op cache
+  bit uopc_watched;
+  int unsigned packet_bytes = 32;
+
+  // Physical packets that the micro-op cache hit since the last fence.i, with their I-cache set,
+  // and those of them that a committed store wrote
+  int unsigned held_set[u64_t];
+  bit held_stored[u64_t];
+
+  // Outcome of the first micro-op cache lookup of a block, by FTQ index and start PC
+  typedef struct {
+    bit  hit;
+    time stamp;
+  } lookup_t;
+  lookup_t block_lookup[u64_t];
+
+  // Last instruction-cache lookup miss, by virtual line and by I-cache set and physical line
+  time icache_miss_vline[u64_t];
+  time icache_miss_line[u64_t];
+
+  localparam int unsigned LineShift = 6;
+  localparam time ContinuationWindow = 160;
+
+  // Every stamp comes from this scope, so that they share one time unit
+  function automatic time now();
+    return $time;
+  endfunction
+
+  function automatic u64_t block_key(int unsigned ftq_idx, u64_t start_pc);
+    return (u64_t'(ftq_idx) << 48) | (start_pc & 64'hffff_ffff_ffff);
+  endfunction
+
+  function automatic u64_t set_line_key(int unsigned set, u64_t paddr);
+    return (u64_t'(set) << 52) | (paddr >> LineShift);
+  endfunction
+
+  function automatic void clear_all();
+    held_set.delete();
+    held_stored.delete();
+    block_lookup.delete();
+    icache_miss_vline.delete();
+    icache_miss_line.delete();
+  endfunction
+
+  // A later lookup of the same block within a few cycles continues it past its first line
+  function automatic void note_lookup(int unsigned ftq_idx, u64_t start_pc, bit hit);
+    u64_t key = block_key(ftq_idx, start_pc);
+    if (block_lookup.exists(key) && $time - block_lookup[key].stamp < ContinuationWindow) return;
+    block_lookup[key].hit   = hit;
+    block_lookup[key].stamp = $time;
+  endfunction
+
+  function automatic bit first_lookup_hit(int unsigned ftq_idx, u64_t start_pc, time since);
+    u64_t key = block_key(ftq_idx, start_pc);
+    return block_lookup.exists(key) && block_lookup[key].stamp >= since && block_lookup[key].hit;
+  endfunction
+
+  function automatic void note_icache_miss(u64_t vaddr, int unsigned set, u64_t paddr);
+    icache_miss_vline[vaddr>>LineShift] = $time;
+    icache_miss_line[set_line_key(set, paddr)] = $time;
+  endfunction
+
+  function automatic bit icache_missed_after(int unsigned set, u64_t paddr, time since);
+    u64_t key = set_line_key(set, paddr);
+    return icache_miss_line.exists(key) && icache_miss_line[key] > since;
+  endfunction
+
+  function automatic bit icache_missed_since(u64_t vaddr, time since);
+    u64_t key = vaddr >> LineShift;
+    return icache_miss_vline.exists(key) && icache_miss_vline[key] >= since;
+  endfunction
+
+  function automatic void note_hit(u64_t paddr, int unsigned set);
+    held_set[paddr&~u64_t'(packet_bytes-1)] = set;
+  endfunction
+
+  // Committed store, called by the back-end model with the physical address
+  function automatic void code_store(u64_t paddr);
+    u64_t packet = paddr & ~u64_t'(packet_bytes - 1);
+    if (held_set.exists(packet)) held_stored[packet] = 1'b1;
+  endfunction
+
+  function automatic void evict(int unsigned set);
+    foreach (held_set[packet]) begin
+      if (held_set[packet] == set) begin
+        held_set.delete(packet);
+        if (held_stored.exists(packet)) held_stored.delete(packet);
+      end
+    end
+  endfunction
+
+  // fence.i clears the micro-op cache, so what it held is forgotten after the count
+  function automatic void fence();
+    if (held_stored.size() != 0) sq_tb_cover_hit(CoverFenceIUopCache);
+    held_set.delete();
+    held_stored.delete();
+  endfunction
+
+endpackage
