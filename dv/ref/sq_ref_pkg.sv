@@ -14,20 +14,134 @@ package sq_ref_pkg;
     sq_ref_addr_t target;
   } sq_ref_cfi_t;
 
-  // Return stack checkpoint, as a block keeps it
+  // Return-stack checkpoint: pointer, depth and top entry before a block
   typedef struct {
-    int unsigned  top;
-    sq_ref_addr_t entry;
+    int unsigned  pointer;
+    int unsigned  depth;
+    sq_ref_addr_t top;
   } sq_ref_ras_checkpoint_t;
+
+  // Programs whose branches follow random data. Their conditional MPKI is reported but does not
+  // carry the gshare ratio, because no history predicts them.
+  localparam int unsigned RandomDataCount = 3;
+  localparam string RandomDataPrograms[RandomDataCount] = '{"databranch", "deeprec", "bigloop"};
+
+  localparam int unsigned MaxTables = 6;
+  localparam int unsigned TageTag = 12;
+  localparam int unsigned TageTag1 = 11;
+  localparam int TageCtrMin = -4;
+  localparam int TageCtrMax = 3;
+  localparam int UseAltMin = -8;
+  localparam int UseAltMax = 7;
+  localparam int unsigned AgePeriod = 1 << 14;
+  localparam int unsigned IndTableCount = 3;
+  localparam int unsigned IndTag = 10;
+  localparam int unsigned IndCtrMax = 3;
+  localparam int unsigned HalfwordAddressBits = 47;
+
+  // CTRL enable bits
+  localparam int unsigned EnableBtb = 1;
+  localparam int unsigned EnableBim = 2;
+  localparam int unsigned EnableTage = 3;
+  localparam int unsigned EnableRas = 4;
+  localparam int unsigned EnableInd = 5;
+
+  // Sizes of the direction, history, return and indirect predictors, per the build table
+  typedef struct {
+    int unsigned fetch_bytes;
+    int unsigned bim_rows;
+    int unsigned tables;
+    int unsigned rows;
+    int unsigned index_bits;
+    int unsigned history[MaxTables];
+    int unsigned ghist_bits;
+    int unsigned ind_entries;
+    int unsigned ind_index_bits;
+    int unsigned ind_bound[IndTableCount];
+    int unsigned ras_entries;
+  } sq_ref_sizes_t;
 
   function automatic sq_cfg_t sq_ref_cfg(bit small_build);
     return small_build ? SqSmallCfg : SqLargeCfg;
   endfunction
 
-  // Bits of direction storage in the reference predictor (bimodal P and H arrays)
+  function automatic sq_ref_sizes_t sq_ref_sizes(bit small_build);
+    sq_ref_sizes_t sizes;
+    if (small_build) begin
+      sizes.fetch_bytes = 16;
+      sizes.bim_rows = 512;
+      sizes.tables = 4;
+      sizes.rows = 512;
+      sizes.index_bits = 9;
+      sizes.history = '{8, 20, 51, 128, 0, 0};
+      sizes.ghist_bits = 256;
+      sizes.ind_entries = 128;
+      sizes.ind_index_bits = 7;
+      sizes.ind_bound = '{1, 2, 3};
+      sizes.ras_entries = 16;
+    end else begin
+      sizes.fetch_bytes = 32;
+      sizes.bim_rows = 512;
+      sizes.tables = 6;
+      sizes.rows = 1024;
+      sizes.index_bits = 10;
+      sizes.history = '{8, 19, 46, 111, 266, 640};
+      sizes.ghist_bits = 1024;
+      sizes.ind_entries = 256;
+      sizes.ind_index_bits = 8;
+      sizes.ind_bound = '{1, 3, 5};
+      sizes.ras_entries = 32;
+    end
+    return sizes;
+  endfunction
+
+  // Bits of the conditional predictor: bimodal P and H arrays, and every TAGE table's tags,
+  // counters and useful bits
   function automatic int unsigned sq_ref_direction_bits(bit small_build);
-    sq_cfg_t cfg = sq_ref_cfg(small_build);
-    return cfg.BimRows * (cfg.FetchBytes / 2) * 2;
+    sq_ref_sizes_t sizes = sq_ref_sizes(small_build);
+    int unsigned   bim_bits = 2 * sizes.bim_rows * (sizes.fetch_bytes / 2);
+    int unsigned   slot_bits = TageTag + TageCtrBits + 1;
+    return bim_bits + sizes.tables * sizes.rows * 2 * slot_bits;
+  endfunction
+
+  function automatic bit sq_ref_carries_ratio(string program_name);
+    foreach (RandomDataPrograms[i]) begin
+      if (RandomDataPrograms[i] == program_name) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Program name from a trace path
+  function automatic string sq_ref_program_name(string trace_path);
+    int start = 0;
+    int stop = trace_path.len();
+    for (int i = 0; i < trace_path.len(); i++) begin
+      if (trace_path[i] == "/") start = i + 1;
+    end
+    if (stop - start > 6 && trace_path.substr(stop - 6, stop - 1) == ".trace") stop -= 6;
+    return trace_path.substr(start, stop - 1);
+  endfunction
+
+  // XOR of the width-bit chunks of a value
+  function automatic longint unsigned sq_ref_fold(longint unsigned value, int unsigned width);
+    longint unsigned mask = (64'h1 << width) - 1;
+    longint unsigned result = 0;
+    while (value != 0) begin
+      result ^= value & mask;
+      value >>= width;
+    end
+    return result;
+  endfunction
+
+  // Bits 47 to 1 of a PC
+  function automatic longint unsigned sq_ref_halfword_address(sq_ref_addr_t pc);
+    return (pc >> 1) & ((64'h1 << HalfwordAddressBits) - 1);
+  endfunction
+
+  function automatic int sq_ref_saturate(int value, int low, int high);
+    if (value < low) return low;
+    if (value > high) return high;
+    return value;
   endfunction
 
   function automatic bit sq_ref_is_link(int unsigned register_index);
@@ -124,15 +238,8 @@ package sq_ref_pkg;
     endfunction
   endclass
 
-  // Direction predictor interface, so TAGE can stand in for the bimodal later
-  virtual class sq_ref_direction;
-    pure virtual function bit predict(sq_ref_addr_t block_pc, int unsigned position);
-    pure virtual function void train(sq_ref_addr_t block_pc, int unsigned position, bit taken);
-    pure virtual function int unsigned storage_bits();
-  endclass
-
   // Split two-bit counters per packet row and halfword position
-  class sq_ref_bim extends sq_ref_direction;
+  class sq_ref_bim;
     local int unsigned rows;
     local int unsigned positions;
     local int unsigned packet_shift;
@@ -157,11 +264,11 @@ package sq_ref_pkg;
       return row * positions + position;
     endfunction
 
-    virtual function bit predict(sq_ref_addr_t block_pc, int unsigned position);
+    function bit predict(sq_ref_addr_t block_pc, int unsigned position);
       return prediction[counter_index(block_pc, position)];
     endfunction
 
-    virtual function void train(sq_ref_addr_t block_pc, int unsigned position, bit taken);
+    function void train(sq_ref_addr_t block_pc, int unsigned position, bit taken);
       int unsigned index = counter_index(block_pc, position);
       if (prediction[index] != taken && hysteresis[index] != prediction[index]) begin
         prediction[index] = taken;
@@ -169,7 +276,7 @@ package sq_ref_pkg;
       hysteresis[index] = taken;
     endfunction
 
-    virtual function int unsigned storage_bits();
+    function int unsigned storage_bits();
       return 2 * rows * positions;
     endfunction
 
@@ -251,66 +358,454 @@ package sq_ref_pkg;
     endfunction
   endclass
 
-  // Circular return stack; a checkpoint is the top pointer and the top entry
-  class sq_ref_ras;
-    local int unsigned depth;
-    local int unsigned top_index;
-    local sq_ref_addr_t stack[];
 
-    function new(int unsigned entries);
-      depth = entries;
-      top_index = 0;
-      stack = new[depth];
-      foreach (stack[i]) stack[i] = 0;
+  // Return stack with a pointer and a depth of valid entries; an overflow overwrites the oldest
+  class sq_ref_ras;
+    local int unsigned  size;
+    local int unsigned  pointer;
+    local int unsigned  depth;
+    local sq_ref_addr_t entries [];
+
+    function new(int unsigned entry_count);
+      size = entry_count;
+      pointer = 0;
+      depth = 0;
+      entries = new[size];
+      foreach (entries[i]) entries[i] = 0;
     endfunction
 
     function void push(sq_ref_addr_t address);
-      top_index = (top_index + 1) % depth;
-      stack[top_index] = address;
+      pointer = (pointer + 1) % size;
+      entries[pointer] = address;
+      if (depth < size) depth++;
+    endfunction
+
+    function void pop();
+      pointer = (pointer + size - 1) % size;
+      if (depth > 0) depth--;
+    endfunction
+
+    function void apply(sq_ras_op_e op, sq_ref_addr_t address);
+      if (op == SqRasPop || op == SqRasPopPush) pop();
+      if (op == SqRasPush || op == SqRasPopPush) push(address);
+    endfunction
+
+    function bit top_valid();
+      return depth != 0;
     endfunction
 
     function sq_ref_addr_t top();
-      return stack[top_index];
+      return entries[pointer];
     endfunction
 
-    function sq_ref_addr_t pop();
-      sq_ref_addr_t address = stack[top_index];
-      top_index = (top_index + depth - 1) % depth;
-      return address;
+    function int unsigned top_pointer();
+      return pointer;
+    endfunction
+
+    function int unsigned valid_depth();
+      return depth;
+    endfunction
+
+    function sq_ref_addr_t entry_at(int unsigned index);
+      return entries[index%size];
     endfunction
 
     function sq_ref_ras_checkpoint_t checkpoint();
       sq_ref_ras_checkpoint_t saved;
-      saved.top   = top_index;
-      saved.entry = stack[top_index];
+      saved.pointer = pointer;
+      saved.depth = depth;
+      saved.top = entries[pointer];
       return saved;
     endfunction
 
-    // Entries below the top that a wrong path overwrote stay overwritten, as in the design.
-    function void restore(sq_ref_ras_checkpoint_t saved);
-      top_index = saved.top;
-      stack[top_index] = saved.entry;
+    // Entries below the top that a wrong path overwrote stay overwritten.
+    function void restore(sq_ref_ras_checkpoint_t saved, sq_ras_op_e op, sq_ref_addr_t address);
+      pointer = saved.pointer;
+      depth = saved.depth;
+      entries[pointer] = saved.top;
+      apply(op, address);
+    endfunction
+  endclass
+
+  // Global history of conditional outcomes in a circular buffer, with three folds per TAGE table
+  class sq_ref_history;
+    local sq_ref_sizes_t sizes;
+    local bit buffer[];
+    local int unsigned pointer;
+    int unsigned fold_index[MaxTables];
+    int unsigned fold_tag0[MaxTables];
+    int unsigned fold_tag1[MaxTables];
+
+    function new(sq_ref_sizes_t sizes_in);
+      sizes  = sizes_in;
+      buffer = new[sizes.ghist_bits];
+      foreach (buffer[i]) buffer[i] = 1'b0;
+      pointer = 0;
+      foreach (fold_index[t]) begin
+        fold_index[t] = 0;
+        fold_tag0[t]  = 0;
+        fold_tag1[t]  = 0;
+      end
     endfunction
 
-    function int unsigned top_pointer();
-      return top_index;
+    // Bit i of the history, 0 the newest
+    function bit newest(int unsigned i);
+      return buffer[(pointer+sizes.ghist_bits-1-(i%sizes.ghist_bits))%sizes.ghist_bits];
     endfunction
 
-    function sq_ref_addr_t entry_at(int unsigned index);
-      return stack[index%depth];
+    function int unsigned buffer_pointer();
+      return pointer;
+    endfunction
+
+    local static function int unsigned shift_in(int unsigned fold, int unsigned width, bit incoming,
+                                                bit leaving, int unsigned length);
+      int unsigned mask = (1 << width) - 1;
+      fold = ((fold << 1) | (fold >> (width - 1))) & mask;
+      return fold ^ int'(incoming) ^ (int'(leaving) << (length % width));
+    endfunction
+
+    function void add(bit taken);
+      for (int unsigned t = 0; t < sizes.tables; t++) begin
+        int unsigned length = sizes.history[t];
+        bit leaving = newest(length - 1);
+        fold_index[t] = shift_in(fold_index[t], sizes.index_bits, taken, leaving, length);
+        fold_tag0[t]  = shift_in(fold_tag0[t], TageTag, taken, leaving, length);
+        fold_tag1[t]  = shift_in(fold_tag1[t], TageTag1, taken, leaving, length);
+      end
+      buffer[pointer] = taken;
+      pointer = (pointer + 1) % sizes.ghist_bits;
+    endfunction
+  endclass
+
+  // TAGE prediction of one slot, with what its update needs; tables are numbered from 1 here
+  // so that 0 can mean the base
+  typedef struct {
+    int unsigned provider;
+    int unsigned alternate;
+    int ctr;
+    bit useful;
+    bit fresh;
+    bit provider_taken;
+    bit alt_taken;
+    bit used_alt;
+    bit taken;
+    int unsigned free;
+    int unsigned index[MaxTables];
+    int unsigned tag[MaxTables];
+  } sq_ref_tage_slot_t;
+
+  // Tagged tables over the bimodal base; rows of two slots that follow the BTB's slots
+  class sq_ref_tage;
+    local sq_ref_sizes_t sizes;
+    local int unsigned tags[];
+    local int counters[];
+    local bit useful_bits[];
+    local int use_alt;
+    local int unsigned aging_count;
+    longint unsigned allocations;
+    longint unsigned allocation_failures;
+    longint unsigned useful_resets;
+
+    function new(sq_ref_sizes_t sizes_in);
+      int unsigned entries;
+      sizes = sizes_in;
+      entries = sizes.tables * sizes.rows * 2;
+      tags = new[entries];
+      counters = new[entries];
+      useful_bits = new[entries];
+      foreach (tags[i]) begin
+        tags[i] = 0;
+        counters[i] = 0;
+        useful_bits[i] = 1'b0;
+      end
+      use_alt = 0;
+      aging_count = 0;
+      allocations = 0;
+      allocation_failures = 0;
+      useful_resets = 0;
+    endfunction
+
+    local function int unsigned entry(int unsigned table_index, int unsigned row,
+                                      int unsigned slot);
+      return (table_index * sizes.rows + row) * 2 + slot;
+    endfunction
+
+    function int unsigned index_of(sq_ref_addr_t pc, sq_ref_history history,
+                                   int unsigned table_index);
+      longint unsigned address = sq_ref_halfword_address(pc);
+      return int'(sq_ref_fold(address, sizes.index_bits)) ^ history.fold_index[table_index];
+    endfunction
+
+    function int unsigned tag_of(sq_ref_addr_t pc, sq_ref_history history,
+                                 int unsigned table_index);
+      longint unsigned address = sq_ref_halfword_address(pc);
+      int unsigned tag = int'(sq_ref_fold(address >> sizes.index_bits, TageTag));
+      tag ^= history.fold_tag0[table_index] ^ (history.fold_tag1[table_index] << 1);
+      return tag & ((1 << TageTag) - 1);
+    endfunction
+
+    function int use_alt_counter();
+      return use_alt;
+    endfunction
+
+    // Direct access for the self-test
+    function void poke(int unsigned table_index, int unsigned row, int unsigned slot,
+                       int unsigned tag, int ctr, bit useful);
+      int unsigned e = entry(table_index, row, slot);
+      tags[e] = tag;
+      counters[e] = ctr;
+      useful_bits[e] = useful;
+    endfunction
+
+    function void peek(int unsigned table_index, int unsigned row, int unsigned slot,
+                       output int unsigned tag, output int ctr, output bit useful);
+      int unsigned e = entry(table_index, row, slot);
+      tag = tags[e];
+      ctr = counters[e];
+      useful = useful_bits[e];
+    endfunction
+
+    function sq_ref_tage_slot_t predict(sq_ref_addr_t pc, sq_ref_history history, int unsigned slot,
+                                        bit base, bit enabled);
+      sq_ref_tage_slot_t meta;
+      int unsigned e;
+      meta.provider = 0;
+      meta.alternate = 0;
+      meta.ctr = 0;
+      meta.useful = 1'b0;
+      meta.fresh = 1'b0;
+      meta.used_alt = 1'b0;
+      meta.free = 0;
+      for (int unsigned t = 0; t < MaxTables; t++) begin
+        meta.index[t] = 0;
+        meta.tag[t]   = 0;
+      end
+
+      // A disabled TAGE reads nothing, so its update sees no provider and no free entry.
+      if (enabled) begin
+        for (int unsigned t = 0; t < sizes.tables; t++) begin
+          meta.index[t] = index_of(pc, history, t);
+          meta.tag[t] = tag_of(pc, history, t);
+          e = entry(t, meta.index[t], slot);
+          if (!useful_bits[e]) meta.free |= 1 << t;
+          if (tags[e] == meta.tag[t]) begin
+            meta.alternate = meta.provider;
+            meta.provider  = t + 1;
+          end
+        end
+      end
+
+      meta.alt_taken = base;
+      if (meta.alternate != 0) begin
+        meta.alt_taken = counters[entry(meta.alternate-1, meta.index[meta.alternate-1], slot)] >= 0;
+      end
+      if (meta.provider == 0) begin
+        meta.provider_taken = base;
+        meta.taken = base;
+        return meta;
+      end
+      e = entry(meta.provider - 1, meta.index[meta.provider-1], slot);
+      meta.ctr = counters[e];
+      meta.useful = useful_bits[e];
+      meta.provider_taken = meta.ctr >= 0;
+      meta.fresh = (meta.ctr == 0 || meta.ctr == -1) && !meta.useful;
+      meta.used_alt = meta.fresh && use_alt >= 0;
+      meta.taken = meta.used_alt ? meta.alt_taken : meta.provider_taken;
+      return meta;
+    endfunction
+
+    function void update(sq_ref_tage_slot_t meta, int unsigned slot, bit outcome);
+      int unsigned e;
+      int unsigned first_above = meta.provider;
+      bit allocated = 1'b0;
+
+      // Use-alternate counter and provider
+      if (meta.provider != 0) begin
+        if (meta.fresh && meta.provider_taken != meta.alt_taken) begin
+          use_alt = sq_ref_saturate(use_alt + ((meta.alt_taken == outcome) ? 1 : -1), UseAltMin,
+                                    UseAltMax);
+        end
+        e = entry(meta.provider - 1, meta.index[meta.provider-1], slot);
+        if (tags[e] == meta.tag[meta.provider-1]) begin
+          counters[e] = sq_ref_saturate(counters[e] + (outcome ? 1 : -1), TageCtrMin, TageCtrMax);
+          if (meta.provider_taken != meta.alt_taken)
+            useful_bits[e] = meta.provider_taken == outcome;
+        end
+      end
+
+      // Allocation above the provider
+      if (meta.taken == outcome || meta.provider == sizes.tables) return;
+      for (int unsigned t = first_above; t < sizes.tables && !allocated; t++) begin
+        if (meta.free[t]) begin
+          e = entry(t, meta.index[t], slot);
+          tags[e] = meta.tag[t];
+          counters[e] = outcome ? 0 : -1;
+          useful_bits[e] = 1'b0;
+          allocated = 1'b1;
+          allocations++;
+        end
+      end
+      if (allocated) return;
+      allocation_failures++;
+      for (int unsigned t = first_above; t < sizes.tables; t++) begin
+        useful_bits[entry(t, meta.index[t], slot)] = 1'b0;
+      end
+    endfunction
+
+    // Once per committed block that updated TAGE
+    function void count_update();
+      aging_count++;
+      if (aging_count < AgePeriod) return;
+      aging_count = 0;
+      useful_resets++;
+      foreach (useful_bits[i]) useful_bits[i] = 1'b0;
+    endfunction
+  endclass
+
+  // Indirect prediction of a block, with what its update needs; tables are numbered from 1
+  typedef struct {
+    int unsigned  provider;
+    int unsigned  ctr;
+    sq_ref_addr_t target;
+    int unsigned  free;
+    int unsigned  index[IndTableCount];
+    int unsigned  tag[IndTableCount];
+  } sq_ref_ind_meta_t;
+
+  // Three tagged target tables, each hashed with the folds of one TAGE table
+  class sq_ref_indirect;
+    local sq_ref_sizes_t sizes;
+    local bit valid[];
+    local int unsigned tags[];
+    local int unsigned counters[];
+    local sq_ref_addr_t targets[];
+    longint unsigned allocations;
+
+    function new(sq_ref_sizes_t sizes_in);
+      int unsigned entries;
+      sizes = sizes_in;
+      entries = IndTableCount * sizes.ind_entries;
+      valid = new[entries];
+      tags = new[entries];
+      counters = new[entries];
+      targets = new[entries];
+      foreach (valid[i]) begin
+        valid[i] = 1'b0;
+        tags[i] = 0;
+        counters[i] = 0;
+        targets[i] = 0;
+      end
+      allocations = 0;
+    endfunction
+
+    local function int unsigned entry(int unsigned table_index, int unsigned index);
+      return table_index * sizes.ind_entries + index;
+    endfunction
+
+    function int unsigned index_of(sq_ref_addr_t pc, sq_ref_history history,
+                                   int unsigned table_index);
+      longint unsigned address = sq_ref_halfword_address(pc);
+      int unsigned bound = sizes.ind_bound[table_index];
+      return int'(sq_ref_fold(
+          address, sizes.ind_index_bits
+      ) ^ sq_ref_fold(
+          longint'(history.fold_index[bound]), sizes.ind_index_bits
+      ));
+    endfunction
+
+    function int unsigned tag_of(sq_ref_addr_t pc, sq_ref_history history,
+                                 int unsigned table_index);
+      longint unsigned address = sq_ref_halfword_address(pc);
+      int unsigned bound = sizes.ind_bound[table_index];
+      return int'(sq_ref_fold(
+          address >> sizes.ind_index_bits, IndTag
+      ) ^ sq_ref_fold(
+          longint'(history.fold_tag0[bound]), IndTag
+      ));
+    endfunction
+
+    function void peek(int unsigned table_index, int unsigned index, output bit entry_valid,
+                       output int unsigned tag, output int unsigned ctr,
+                       output sq_ref_addr_t target);
+      int unsigned e = entry(table_index, index);
+      entry_valid = valid[e];
+      tag = tags[e];
+      ctr = counters[e];
+      target = targets[e];
+    endfunction
+
+    function sq_ref_ind_meta_t predict(sq_ref_addr_t pc, sq_ref_history history, bit enabled);
+      sq_ref_ind_meta_t meta;
+      int unsigned e;
+      meta.provider = 0;
+      meta.ctr = 0;
+      meta.target = 0;
+      meta.free = 0;
+      for (int unsigned t = 0; t < IndTableCount; t++) begin
+        meta.index[t] = 0;
+        meta.tag[t]   = 0;
+        if (enabled) begin
+          meta.index[t] = index_of(pc, history, t);
+          meta.tag[t] = tag_of(pc, history, t);
+          e = entry(t, meta.index[t]);
+          if (!valid[e] || counters[e] == 0) meta.free |= 1 << t;
+          if (valid[e] && tags[e] == meta.tag[t]) begin
+            meta.provider = t + 1;
+            meta.ctr = counters[e];
+            meta.target = targets[e];
+          end
+        end
+      end
+      return meta;
+    endfunction
+
+    // Every write is built from the metadata, because a row holds one entry.
+    function void update(sq_ref_ind_meta_t meta, sq_ref_addr_t target, bit predicted_right);
+      int unsigned e;
+      if (meta.provider != 0) begin
+        e = entry(meta.provider - 1, meta.index[meta.provider-1]);
+        valid[e] = 1'b1;
+        tags[e] = meta.tag[meta.provider-1];
+        counters[e] = meta.ctr;
+        targets[e] = meta.target;
+        if (meta.target == target) begin
+          if (meta.ctr < IndCtrMax) counters[e] = meta.ctr + 1;
+        end else if (meta.ctr != 0) begin
+          counters[e] = meta.ctr - 1;
+        end else begin
+          targets[e] = target;
+        end
+      end
+      if (predicted_right) return;
+      for (int unsigned t = meta.provider; t < IndTableCount; t++) begin
+        if (meta.free[t]) begin
+          e = entry(t, meta.index[t]);
+          valid[e] = 1'b1;
+          tags[e] = meta.tag[t];
+          counters[e] = 0;
+          targets[e] = target;
+          allocations++;
+          return;
+        end
+      end
     endfunction
   endclass
 
   // Reference predictor over the committed stream, with instant update.
-  // Blocks are formed from the committed instructions, and each conditional branch is predicted by
-  // the main BTB and the bimodal counters as they stand when its block starts. The block is then
-  // trained the way the commit-order update trains the arrays.
+  // Blocks are formed from the committed instructions. Each block is predicted by the BTB, TAGE
+  // over the bimodal base, the return stack and the indirect predictor as they stand when it
+  // starts, with the history of every conditional branch committed before it, and is then trained
+  // the way the commit-order update trains the arrays.
   class sq_ref_model extends sq_ref_predictor;
-    local sq_cfg_t cfg;
+    local sq_ref_sizes_t sizes;
     local int unsigned fetch_bytes;
     local int unsigned halfwords;
+    local int unsigned enables;
     sq_ref_btb btb;
-    sq_ref_direction direction;
+    sq_ref_bim bim;
+    sq_ref_tage tage;
+    sq_ref_indirect indirect;
+    sq_ref_history history;
     sq_ref_ras ras;
 
     // Program image by halfword, for pre-decode past the executed path
@@ -327,6 +822,9 @@ package sq_ref_pkg;
     local bit block_hit;
     local int unsigned block_way;
     local sq_btb_entry_t block_entry;
+    local sq_ref_tage_slot_t block_tage[2];
+    local sq_ref_ind_meta_t block_ind;
+    local bit block_ind_right;
 
     // Statistics beyond the common ones
     local longint unsigned block_count;
@@ -334,25 +832,40 @@ package sq_ref_pkg;
     local longint unsigned btb_write_count;
     local longint unsigned return_count;
     local longint unsigned return_mispredict_count;
+    local longint unsigned indirect_count;
     local longint unsigned indirect_mispredict_count;
+    local longint unsigned provider_count;
 
     function new(bit small_build);
-      sq_ref_bim bim;
       super.new();
-      cfg = sq_ref_cfg(small_build);
-      fetch_bytes = cfg.FetchBytes;
+      sizes = sq_ref_sizes(small_build);
+      fetch_bytes = sizes.fetch_bytes;
       halfwords = fetch_bytes / 2;
+      enables = 'hff;
       btb = new(small_build);
       bim = new(small_build);
-      direction = bim;
-      ras = new(cfg.RasEntries);
+      tage = new(sizes);
+      indirect = new(sizes);
+      history = new(sizes);
+      ras = new(sizes.ras_entries);
       block_open = 1'b0;
       block_count = 0;
       cut_count = 0;
       btb_write_count = 0;
       return_count = 0;
       return_mispredict_count = 0;
+      indirect_count = 0;
       indirect_mispredict_count = 0;
+      provider_count = 0;
+    endfunction
+
+    // CTRL enable bits; a disabled predictor goes on training
+    function void set_enables(int unsigned ctrl);
+      enables = ctrl;
+    endfunction
+
+    local function bit enabled(int unsigned enable_bit);
+      return enables[enable_bit];
     endfunction
 
     // Program bytes, so that pre-decode sees code that has not run yet
@@ -393,12 +906,34 @@ package sq_ref_pkg;
       return return_mispredict_count;
     endfunction
 
+    function longint unsigned indirects();
+      return indirect_count;
+    endfunction
+
     function longint unsigned indirect_mispredicts();
       return indirect_mispredict_count;
     endfunction
 
+    // Conditional branches whose direction came from a tagged table
+    function longint unsigned tage_provided();
+      return provider_count;
+    endfunction
+
     function int unsigned direction_bits();
-      return direction.storage_bits();
+      return sq_ref_direction_bits(fetch_bytes == 16);
+    endfunction
+
+    local function real per_thousand(longint unsigned count);
+      if (insn_count == 0) return 0.0;
+      return 1000.0 * real'(count) / real'(insn_count);
+    endfunction
+
+    function real return_mpki();
+      return per_thousand(return_mispredict_count);
+    endfunction
+
+    function real indirect_mpki();
+      return per_thousand(indirect_mispredict_count);
     endfunction
 
     local function sq_ref_addr_t packet_base(sq_ref_addr_t address);
@@ -409,19 +944,29 @@ package sq_ref_pkg;
       return int'((block_start - block_base) >> 1);
     endfunction
 
-    // BTB slot at a halfword offset of the open block, never before its start
-    local function bit slot_at(int unsigned offset, output sq_btb_slot_t slot);
+    // BTB slot of the open block at a halfword offset, never one before the block's start
+    local function bit slot_at(int unsigned offset, output sq_btb_slot_t slot,
+                               output int unsigned index);
+      index = 0;
       if (!block_hit) return 1'b0;
       for (int i = 0; i < 2; i++) begin
-        if (block_entry.slots[i].valid && block_entry.slots[i].offset == sq_hw_t'(offset)) begin
-          slot = block_entry.slots[i];
+        if (block_entry.slots[i].valid && block_entry.slots[i].offset == sq_hw_t'(offset) &&
+            block_entry.slots[i].offset >= sq_hw_t'(start_offset())) begin
+          slot  = block_entry.slots[i];
+          index = i;
           return 1'b1;
         end
       end
       return 1'b0;
     endfunction
 
+    local function bit slot_used(int unsigned index);
+      return block_hit && block_entry.slots[index].valid &&
+          block_entry.slots[index].offset >= sq_hw_t'(start_offset());
+    endfunction
+
     local function void open_block(sq_ref_addr_t first_pc, sq_ref_addr_t base);
+      bit base_taken;
       block_open = 1'b1;
       block_first_pc = first_pc;
       block_base = base;
@@ -429,7 +974,16 @@ package sq_ref_pkg;
       block_cfis.delete();
       after_second_pc = 0;
       block_mispredict = 1'b0;
-      block_hit = btb.lookup(block_start, block_way, block_entry);
+      block_hit = btb.lookup(block_start, block_way, block_entry) && enabled(EnableBtb);
+      for (int unsigned s = 0; s < 2; s++) begin
+        base_taken = 1'b0;
+        if (slot_used(s) && enabled(EnableBim)) begin
+          base_taken = bim.predict(block_base, int'(block_entry.slots[s].offset));
+        end
+        block_tage[s] = tage.predict(block_start, history, s, base_taken, enabled(EnableTage));
+      end
+      block_ind = indirect.predict(block_start, history, enabled(EnableInd));
+      block_ind_right = 1'b0;
       block_count++;
     endfunction
 
@@ -485,11 +1039,13 @@ package sq_ref_pkg;
       bit third;
       bit slots_differ;
       bit pd_valid;
+      bit tage_updated;
       int unsigned used;
       int unsigned slot_count;
       sq_btb_slot_t slot;
       sq_btb_slot_t predicted[2];
       sq_btb_entry_t entry;
+      sq_ref_cfi_t last;
       block_open = 1'b0;
       predecode(pd, third);
 
@@ -497,13 +1053,10 @@ package sq_ref_pkg;
       used = 0;
       predicted[0] = '0;
       predicted[1] = '0;
-      if (block_hit) begin
-        for (int i = 0; i < 2; i++) begin
-          if (block_entry.slots[i].valid && block_entry.slots[i].offset >= sq_hw_t'(start_offset()))
-          begin
-            predicted[used] = block_entry.slots[i];
-            used++;
-          end
+      for (int unsigned i = 0; i < 2; i++) begin
+        if (slot_used(i)) begin
+          predicted[used] = block_entry.slots[i];
+          used++;
         end
       end
       slots_differ = 1'b0;
@@ -544,10 +1097,24 @@ package sq_ref_pkg;
         end
       end
 
-      // Bimodal training of the executed branches
+      // Directions: the base learns every executed branch, TAGE the slots predicted at its offset
+      tage_updated = 1'b0;
       foreach (pd[i]) begin
         if (pd[i].kind == SqCfiBranch && pd[i].executed) begin
-          direction.train(block_base, pd[i].offset, pd[i].taken);
+          bim.train(block_base, pd[i].offset, pd[i].taken);
+          if (i < 2 && slot_used(i) && block_entry.slots[i].offset == sq_hw_t'(pd[i].offset)) begin
+            tage.update(block_tage[i], i, pd[i].taken);
+            tage_updated = 1'b1;
+          end
+        end
+      end
+      if (tage_updated) tage.count_update();
+
+      // Indirect targets of a taken Ind or IndCall end
+      if (block_cfis.size() > 0) begin
+        last = block_cfis[$];
+        if (last.taken && (last.kind == SqCfiInd || last.kind == SqCfiIndCall)) begin
+          indirect.update(block_ind, last.target, block_ind_right);
         end
       end
     endfunction
@@ -557,7 +1124,9 @@ package sq_ref_pkg;
       sq_ref_addr_t length = rvc ? 2 : 4;
       sq_ref_addr_t last_halfword = pc + length - 2;
       sq_ref_addr_t base = packet_base(last_halfword);
+      sq_ref_addr_t predicted_target;
       int unsigned offset = int'((last_halfword - base) >> 1);
+      int unsigned slot_index;
       bit rvc_bits = (insn & 'h3) != 'h3;
       sq_cfi_e kind;
       bit taken;
@@ -583,38 +1152,39 @@ package sq_ref_pkg;
       end
       if (!block_open) open_block(pc, base);
 
-      // Prediction against the state at block start
+      // Prediction against the state at block start; an unknown CFI falls through
+      known = slot_at(offset, slot, slot_index) && slot.kind == kind;
       if (kind == SqCfiBranch) begin
-        predicted_taken = 1'b0;
-        if (slot_at(offset, slot) && slot.kind == SqCfiBranch) begin
-          predicted_taken = direction.predict(block_base, offset);
-        end
+        predicted_taken = known && block_tage[slot_index].taken;
+        if (known && block_tage[slot_index].provider != 0) provider_count++;
         branch_count++;
         if (predicted_taken != taken) begin
           mispredict_count++;
           block_mispredict = 1'b1;
         end
-      end else if ((kind == SqCfiInd || kind == SqCfiIndCall) && taken) begin
-        known = slot_at(offset, slot) && slot.kind == kind;
-        if (!known || sq_target_expand(
-                sq_vaddr_t'(block_start), slot.target
-            ) != sq_vaddr_t'(next_pc)) begin
+        history.add(taken);
+      end else if (kind == SqCfiInd || kind == SqCfiIndCall) begin
+        indirect_count++;
+        predicted_target = sq_ref_addr_t'(sq_target_expand(sq_vaddr_t'(block_start), slot.target));
+        if (enabled(EnableInd) && block_ind.provider != 0) predicted_target = block_ind.target;
+        block_ind_right = known && predicted_target == next_pc;
+        if (!block_ind_right) begin
           indirect_mispredict_count++;
           block_mispredict = 1'b1;
         end
-      end
-
-      // Return stack on the committed path
-      if (kind == SqCfiRet || kind == SqCfiRetCall) begin
+      end else if (kind == SqCfiRet || kind == SqCfiRetCall) begin
         return_count++;
-        if (ras.pop() != next_pc) begin
+        predicted_target = sq_ref_addr_t'(sq_target_expand(sq_vaddr_t'(block_start), slot.target));
+        if (enabled(EnableRas) && ras.top_valid()) predicted_target = ras.top();
+        if (!known || predicted_target != next_pc) begin
           return_mispredict_count++;
           block_mispredict = 1'b1;
         end
       end
-      if (kind == SqCfiCall || kind == SqCfiIndCall || kind == SqCfiRetCall) begin
-        ras.push(pc + length);
-      end
+
+      // Return stack on the committed path: the action of the block's taken end
+      if (kind != SqCfiNone && taken)
+        ras.apply(sq_ras_op(kind), base + sq_ref_addr_t'(2 * (offset + 1)));
 
       if (kind != SqCfiNone) begin
         cfi.pc = pc;
@@ -632,8 +1202,9 @@ package sq_ref_pkg;
     endfunction
   endclass
 
-  // Classic gshare with as many bits of two-bit counters as the reference's direction storage.
-  // It predicts every conditional branch (no BTB), starts weakly not-taken and updates at once.
+  // Classic gshare with as many two-bit counters as fit in the design's conditional predictor
+  // storage, rounded down to a power of two. It predicts every conditional branch (no BTB),
+  // starts weakly not-taken and updates at once.
   class sq_gshare_model extends sq_ref_predictor;
     local int unsigned index_bits;
     local int unsigned counter_count;
@@ -643,9 +1214,9 @@ package sq_ref_pkg;
     function new(bit small_build, int unsigned storage_bits = 0);
       super.new();
       if (storage_bits == 0) storage_bits = sq_ref_direction_bits(small_build);
-      counter_count = storage_bits / 2;
-      index_bits = $clog2(counter_count);
-      if ((1 << index_bits) != counter_count) $error("sq_gshare_model: %0d bits", storage_bits);
+      index_bits = 0;
+      while ((2 << index_bits) <= storage_bits / 2) index_bits++;
+      counter_count = 1 << index_bits;
       counters = new[counter_count];
       foreach (counters[i]) counters[i] = 2'd1;
       history = 0;

@@ -1,4 +1,5 @@
-// Self-test of the reference predictor and gshare models on synthetic committed streams
+// Self-test of the reference models: hashes and folds against their closed forms, the predictor
+// rules one at a time, and whole predictors on synthetic committed streams
 module tb_ref;
   import sq_pkg::*;
   import sq_ref_pkg::*;
@@ -42,8 +43,9 @@ module tb_ref;
     return {12'h0, 5'(rs1), 3'h0, 5'(rd), 7'h67};
   endfunction
 
-  function automatic void fresh(bit small_build);
+  function automatic void fresh(bit small_build, int unsigned enables = 'hff);
     reference = new(small_build);
+    reference.set_enables(enables);
     gshare = new(small_build);
   endfunction
 
@@ -145,15 +147,23 @@ module tb_ref;
   endtask
 
   // Branch alternating taken and not taken inside a loop
-  task automatic test_alternating(bit small_build);
+  task automatic test_alternating(bit small_build, bit tage_enabled);
     int unsigned iterations = 2000;
     longint unsigned gshare_middle;
-    fresh(small_build);
+    longint unsigned reference_middle;
+    fresh(small_build, tage_enabled ? 'hff : 'hf7);
     for (int unsigned i = 0; i < iterations; i++) begin
       bit alternate = (i % 2) == 0;
-      if (i == iterations / 2) gshare_middle = gshare.cond_mispredicts();
+      if (i == iterations / 2) begin
+        gshare_middle = gshare.cond_mispredicts();
+        reference_middle = reference.cond_mispredicts();
+      end
       if (i == iterations - 1) begin
         check("alternating gshare after warm-up", gshare.cond_mispredicts() - gshare_middle, 0);
+        if (tage_enabled) begin
+          check("alternating reference after warm-up",
+                reference.cond_mispredicts() - reference_middle, 0);
+        end
       end
       commit(Base, Nop, Base + 4);
       commit(Base + 4, branch(0, 0, 0, 8), alternate ? Base + 12 : Base + 8);
@@ -163,8 +173,11 @@ module tb_ref;
     end
     check("alternating branches", reference.cond_branches(), 2 * iterations);
 
-    // The split counter never leaves not-taken on this pattern, so every taken instance misses.
-    check("alternating reference mispredicts", reference.cond_mispredicts(), iterations / 2 + 3);
+    // Without TAGE the split counter never leaves not-taken on this pattern, so every taken
+    // instance misses.
+    if (!tage_enabled) begin
+      check("alternating base mispredicts", reference.cond_mispredicts(), iterations / 2 + 3);
+    end
   endtask
 
   // 32-bit loop branch straddling a packet boundary, seen at offset 0 of the later packet
@@ -211,13 +224,14 @@ module tb_ref;
     check("three reference mispredicts", reference.cond_mispredicts(), 3);
   endtask
 
-  // Deep call chain from distinct sites, deeper than the return stack
-  task automatic test_returns(bit small_build);
+  // Deep call chain from distinct sites, deeper than the return stack. The first return misses
+  // the BTB, and the returns below the stack's reach take the BTB's target, the last one seen.
+  task automatic test_returns(bit small_build, bit ras_enabled);
     int unsigned depth = 40;
-    int unsigned stack_entries = sq_ref_cfg(small_build).RasEntries;
+    int unsigned stack_entries = sq_ref_sizes(small_build).ras_entries;
     longint unsigned function_pc = Base + 64'h4000;
     longint unsigned sites = Base + 64'h5000;
-    fresh(small_build);
+    fresh(small_build, ras_enabled ? 'hff : 'hef);
     for (int unsigned i = 0; i < depth; i++) begin
       longint unsigned site = sites + 16 * i;
       commit(site, jal(1, longint'(function_pc) - longint'(site)), function_pc);
@@ -226,7 +240,8 @@ module tb_ref;
       commit(function_pc, Ret, sites + 16 * i + 4);
     end
     check("returns", reference.returns(), depth);
-    check("return mispredicts", reference.return_mispredicts(), depth - stack_entries);
+    check("return mispredicts", reference.return_mispredicts(),
+          ras_enabled ? depth - stack_entries + 1 : depth);
   endtask
 
   // Indirect jumps with far targets, learned by the BTB
@@ -264,45 +279,500 @@ module tb_ref;
     check("mid-packet reference mispredicts", reference.cond_mispredicts(), 5);
   endtask
 
-  // Return stack repair keeps only the top pointer and top entry
-  task automatic test_ras_repair();
-    sq_ref_ras ras = new(4);
-    sq_ref_ras_checkpoint_t saved;
-    ras.push(64'h100);
-    ras.push(64'h200);
-    saved = ras.checkpoint();
-    void'(ras.pop());
-    ras.push(64'h300);
-    void'(ras.pop());
-    void'(ras.pop());
-    ras.push(64'h400);
-    ras.restore(saved);
-    check("repaired top", ras.pop(), 64'h200);
-    check("entry below the top", ras.pop(), 64'h400);
-    for (int i = 0; i < 5; i++) ras.push(64'h1000 + i);
-    check("wrapped top", ras.pop(), 64'h1004);
-    check("wrapped pointer", ras.top_pointer(), 0);
+  // Indirect jump whose target follows the conditional branch before it, in another packet, so
+  // that the BTB alone, which keeps the last target, misses every time
+  task automatic test_indirect_history(bit small_build, bit indirect_enabled);
+    int unsigned iterations = 2000;
+    int unsigned fetch_bytes = sq_ref_sizes(small_build).fetch_bytes;
+    longint unsigned first = Base + 64'h8000;
+    longint unsigned second = first + fetch_bytes;
+    longint unsigned left = Base + 64'h9000;
+    longint unsigned right = Base + 64'h9100;
+    longint unsigned middle;
+    fresh(small_build, indirect_enabled ? 'hff : 'hdf);
+    for (int unsigned i = 0; i < iterations; i++) begin
+      bit alternate = (i % 2) == 0;
+      if (i == iterations / 2) middle = reference.indirect_mispredicts();
+      commit(first, branch(0, 0, 0, longint'(fetch_bytes)), alternate ? second : first + 4);
+      if (!alternate) begin
+        for (longint unsigned pc = first + 4; pc < second; pc += 4) commit(pc, Nop, pc + 4);
+      end
+      commit(second, jalr(0, 6), alternate ? left : right);
+      commit(alternate ? left : right, jal(0, longint'(first) - longint'(alternate ? left : right)),
+             first);
+    end
+    check("history indirect jumps", reference.indirects(), iterations);
+    if (indirect_enabled) begin
+      check("history indirect after warm-up", reference.indirect_mispredicts() - middle, 0);
+    end else begin
+      check("history indirect from the BTB", reference.indirect_mispredicts(), iterations);
+    end
   endtask
 
-  // Sizes
+  // Deterministic random numbers
+  longint unsigned random_state = 64'h0123_4567_89ab_cdef;
+
+  function automatic longint unsigned random64();
+    random_state ^= random_state >> 12;
+    random_state ^= random_state << 25;
+    random_state ^= random_state >> 27;
+    return random_state * 64'h2545_f491_4f6c_dd1d;
+  endfunction
+
+  // Closed forms: bit i of a value, or the i-th newest history bit, goes to bit i mod width
+  function automatic int unsigned closed_fold(longint unsigned value, int unsigned value_bits,
+                                              int unsigned width);
+    int unsigned result = 0;
+    for (int unsigned i = 0; i < value_bits; i++) begin
+      if (value[i]) result ^= 1 << (i % width);
+    end
+    return result;
+  endfunction
+
+  bit bits[$];
+
+  function automatic int unsigned closed_history_fold(int unsigned length, int unsigned width);
+    int unsigned result = 0;
+    for (int unsigned i = 0; i < length && i < bits.size(); i++) begin
+      if (bits[i]) result ^= 1 << (i % width);
+    end
+    return result;
+  endfunction
+
+  // Sizes from the specification, against the package's configuration
   task automatic test_sizes(bit small_build);
+    sq_ref_sizes_t sizes = sq_ref_sizes(small_build);
+    sq_cfg_t cfg = sq_ref_cfg(small_build);
     fresh(small_build);
-    check("direction bits", reference.direction_bits(), small_build ? 8192 : 16384);
-    check("gshare storage", gshare.storage(), reference.direction_bits());
-    check("gshare history", gshare.history_bits(), small_build ? 12 : 13);
+    check("fetch bytes", sizes.fetch_bytes, cfg.FetchBytes);
+    check("bimodal rows", sizes.bim_rows, cfg.BimRows);
+    check("TAGE tables", sizes.tables, cfg.TageTables);
+    check("TAGE rows", sizes.rows, cfg.TageRows);
+    check("TAGE index bits", 1 << sizes.index_bits, sizes.rows);
+    for (int unsigned t = 0; t < sizes.tables; t++) begin
+      check($sformatf("history length of table %0d", t), sizes.history[t], cfg.TageHist[t]);
+    end
+    check("history buffer", sizes.ghist_bits, cfg.GhistBits);
+    check("indirect entries", sizes.ind_entries, cfg.IndirectEntries);
+    check("indirect index bits", 1 << sizes.ind_index_bits, sizes.ind_entries);
+    for (int unsigned i = 0; i < IndTableCount; i++) begin
+      check($sformatf("indirect table %0d history", i), sizes.ind_bound[i], cfg.IndHistTable[i]);
+    end
+    check("return stack", sizes.ras_entries, cfg.RasEntries);
+    check("TAGE row bits", 2 * (TageTag + TageCtrBits + 1), 32);
+    check("direction bits", reference.direction_bits(), small_build ? 73728 : 212992);
+    check("gshare storage", gshare.storage(), small_build ? 65536 : 131072);
+    check("gshare history", gshare.history_bits(), small_build ? 15 : 16);
+  endtask
+
+  // Folds kept by shifting, against the closed form over the bit list
+  task automatic test_folds(bit small_build);
+    sq_ref_sizes_t sizes = sq_ref_sizes(small_build);
+    sq_ref_history history = new(sizes);
+    int unsigned   failures = 0;
+    int unsigned   adds = 3 * sizes.ghist_bits;
+    bits.delete();
+    for (int unsigned n = 0; n < adds; n++) begin
+      // Random bits, then a long run of ones, so that every fold sees both
+      bit taken = (n < 2 * sizes.ghist_bits) ? random64() >> 63 : 1'b1;
+      history.add(taken);
+      bits.push_front(taken);
+      for (int unsigned t = 0; t < sizes.tables; t++) begin
+        int unsigned length = sizes.history[t];
+        if (history.fold_index[t] != closed_history_fold(
+                length, sizes.index_bits
+            ) || history.fold_tag0[t] != closed_history_fold(
+                length, TageTag
+            ) || history.fold_tag1[t] != closed_history_fold(
+                length, TageTag1
+            )) begin
+          if (failures == 0) $error("folds of table %0d differ after %0d bits", t, n + 1);
+          failures++;
+        end
+      end
+      if (history.newest(
+              0
+          ) != taken || history.newest(
+              n % sizes.ghist_bits
+          ) != bits[n%sizes.ghist_bits])
+        failures++;
+      if (history.buffer_pointer() != (n + 1) % sizes.ghist_bits) failures++;
+    end
+    check("fold mismatches", failures, 0);
+  endtask
+
+  // Table hashes against the closed form, with folds from the bit list
+  task automatic test_hashes(bit small_build);
+    sq_ref_sizes_t sizes = sq_ref_sizes(small_build);
+    sq_ref_history history = new(sizes);
+    sq_ref_tage tage = new(sizes);
+    sq_ref_indirect indirect = new(sizes);
+    int unsigned failures = 0;
+    int unsigned widths[4] = '{sizes.index_bits, TageTag, sizes.ind_index_bits, IndTag};
+    bits.delete();
+    for (int unsigned n = 0; n < 1500; n++) begin
+      bit taken = random64() >> 63;
+      longint unsigned pc = random64() & 64'hffff_ffff_fffe;
+      longint unsigned address = pc >> 1;
+      history.add(taken);
+      bits.push_front(taken);
+      for (int unsigned t = 0; t < sizes.tables; t++) begin
+        int unsigned length = sizes.history[t];
+        int unsigned index = closed_fold(
+            address, 47, sizes.index_bits
+        ) ^ closed_history_fold(
+            length, sizes.index_bits
+        );
+        int unsigned tag = (closed_fold(
+            address >> sizes.index_bits, 47 - sizes.index_bits, TageTag
+        ) ^ closed_history_fold(
+            length, TageTag
+        ) ^ (closed_history_fold(
+            length, TageTag1
+        ) << 1)) & 'hfff;
+        if (tage.index_of(pc, history, t) != index || tage.tag_of(pc, history, t) != tag) begin
+          if (failures == 0) $error("TAGE table %0d hash of %h differs", t, pc);
+          failures++;
+        end
+      end
+      for (int unsigned i = 0; i < IndTableCount; i++) begin
+        int unsigned length = sizes.history[sizes.ind_bound[i]];
+        int unsigned index = closed_fold(
+            address, 47, sizes.ind_index_bits
+        ) ^ closed_fold(
+            closed_history_fold(length, sizes.index_bits), sizes.index_bits, sizes.ind_index_bits
+        );
+        int unsigned tag = closed_fold(
+            address >> sizes.ind_index_bits, 47 - sizes.ind_index_bits, IndTag
+        ) ^ closed_fold(
+            closed_history_fold(length, TageTag), TageTag, IndTag
+        );
+        if (indirect.index_of(
+                pc, history, i
+            ) != index || indirect.tag_of(
+                pc, history, i
+            ) != tag) begin
+          if (failures == 0) $error("indirect table %0d hash of %h differs", i, pc);
+          failures++;
+        end
+      end
+
+      // The package's chunk fold, which the design's hashes use
+      foreach (widths[w]) begin
+        if (int'(sq_chunk_fold(
+                47'(address), widths[w]
+            )) != closed_fold(
+                address, 47, widths[w]
+            )) begin
+          if (failures == 0)
+            $error("sq_chunk_fold of %h into %0d bits differs", address, widths[w]);
+          failures++;
+        end
+      end
+    end
+    check("hash mismatches", failures, 0);
+  endtask
+
+  // A PC whose tag in every table differs from the swept value, so that empty rows miss
+  function automatic longint unsigned clean_pc(sq_ref_tage tage, sq_ref_history history,
+                                               int unsigned tables, longint unsigned pc);
+    bit clean = 1'b0;
+    while (!clean) begin
+      clean = 1'b1;
+      for (int unsigned t = 0; t < tables; t++) if (tage.tag_of(pc, history, t) == 0) clean = 1'b0;
+      if (!clean) pc += 2;
+    end
+    return pc;
+  endfunction
+
+  function automatic void check_entry(string name, sq_ref_tage tage, int unsigned table_index,
+                                      int unsigned row, int unsigned slot, int unsigned tag,
+                                      int ctr, bit useful);
+    int unsigned seen_tag;
+    int seen_ctr;
+    bit seen_useful;
+    tage.peek(table_index, row, slot, seen_tag, seen_ctr, seen_useful);
+    check({name, " tag"}, seen_tag, tag);
+    check({name, " counter"}, longint'(seen_ctr), longint'(ctr));
+    check({name, " useful"}, seen_useful, useful);
+  endfunction
+
+  // Provider, alternate, use-alternate counter, update, allocation and aging, one rule at a time
+  task automatic test_tage_rules(bit small_build);
+    sq_ref_sizes_t sizes = sq_ref_sizes(small_build);
+    sq_ref_history history = new(sizes);
+    sq_ref_tage tage = new(sizes);
+    sq_ref_tage_slot_t meta;
+    int unsigned tables = sizes.tables;
+    int unsigned all = (1 << tables) - 1;
+    int unsigned alternate = 0;
+    int unsigned provider = tables - 2;
+    int unsigned last = tables - 1;
+    int unsigned tag;
+    int ctr;
+    bit useful;
+    longint unsigned pc;
+    for (int i = 0; i < 20; i++) history.add(1'(i % 3));
+    pc   = clean_pc(tage, history, tables, Base + 64'h12_3456);
+
+    // Empty tables: the base decides, and every entry is free
+    meta = tage.predict(pc, history, 0, 1'b1, 1'b1);
+    check("empty provider", meta.provider, 0);
+    check("empty direction", meta.taken, 1);
+    check("empty free", meta.free, all);
+    meta = tage.predict(pc, history, 0, 1'b0, 1'b1);
+    check("empty direction from base", meta.taken, 0);
+
+    // A new provider gives way to the alternate while the counter is at least 0
+    tage.poke(alternate, meta.index[alternate], 0, meta.tag[alternate], 2, 1'b1);
+    tage.poke(provider, meta.index[provider], 0, meta.tag[provider], -1, 1'b0);
+    meta = tage.predict(pc, history, 0, 1'b0, 1'b1);
+    check("provider", meta.provider, provider + 1);
+    check("alternate", meta.alternate, alternate + 1);
+    check("new provider", meta.fresh, 1);
+    check("alternate used", meta.used_alt, 1);
+    check("provider direction", meta.provider_taken, 0);
+    check("alternate direction", meta.alt_taken, 1);
+    check("direction", meta.taken, 1);
+    check("free", meta.free, all & ~(1 << alternate));
+
+    // Wrong: the alternate was wrong, the provider right; allocate in the table above
+    tage.update(meta, 0, 1'b0);
+    check("use-alternate down", longint'(tage.use_alt_counter()), -1);
+    check_entry("provider after update", tage, provider, meta.index[provider], 0,
+                meta.tag[provider], -2, 1'b1);
+    check_entry("allocated", tage, last, meta.index[last], 0, meta.tag[last], -1, 1'b0);
+    check_entry("alternate untouched", tage, alternate, meta.index[alternate], 0,
+                meta.tag[alternate], 2, 1'b1);
+    check("allocations", tage.allocations, 1);
+
+    // Below 0 the new provider decides; as the last table it allocates nothing
+    meta = tage.predict(pc, history, 0, 1'b0, 1'b1);
+    check("last provider", meta.provider, tables);
+    check("last alternate", meta.alternate, provider + 1);
+    check("new provider decides", meta.used_alt, 0);
+    check("new provider direction", meta.taken, 0);
+    tage.update(meta, 0, 1'b1);
+    check("use-alternate unchanged", longint'(tage.use_alt_counter()), -1);
+    check_entry("last after update", tage, last, meta.index[last], 0, meta.tag[last], 0, 1'b0);
+    check("no allocation from the last table", tage.allocations, 1);
+    check("no failure from the last table", tage.allocation_failures, 0);
+
+    // Slot 1: no free entry above a missing provider clears every useful bit of that slot only
+    for (int unsigned t = 0; t < tables; t++) begin
+      tage.poke(t, meta.index[t], 1, meta.tag[t] ^ 1, 1, 1'b1);
+    end
+    meta = tage.predict(pc, history, 1, 1'b0, 1'b1);
+    check("slot 1 provider", meta.provider, 0);
+    check("slot 1 free", meta.free, 0);
+    tage.update(meta, 1, 1'b1);
+    check("allocation failure", tage.allocation_failures, 1);
+    for (int unsigned t = 0; t < tables; t++) begin
+      check_entry($sformatf("slot 1 table %0d", t), tage, t, meta.index[t], 1, meta.tag[t] ^ 1, 1,
+                  1'b0);
+    end
+    check_entry("slot 0 kept", tage, provider, meta.index[provider], 0, meta.tag[provider], -2,
+                1'b1);
+
+    // Without a provider the shortest free table takes the entry, taken as counter 0
+    meta = tage.predict(pc, history, 1, 1'b0, 1'b1);
+    tage.update(meta, 1, 1'b1);
+    check_entry("slot 1 allocated", tage, 0, meta.index[0], 1, meta.tag[0], 0, 1'b0);
+
+    // Saturation, and the useful bit when provider and alternate differ
+    tage = new(sizes);
+    meta = tage.predict(pc, history, 0, 1'b1, 1'b1);
+    tage.poke(1, meta.index[1], 0, meta.tag[1], 3, 1'b0);
+    meta = tage.predict(pc, history, 0, 1'b1, 1'b1);
+    tage.update(meta, 0, 1'b1);
+    check_entry("counter at 3", tage, 1, meta.index[1], 0, meta.tag[1], 3, 1'b0);
+    tage.poke(1, meta.index[1], 0, meta.tag[1], -4, 1'b0);
+    meta = tage.predict(pc, history, 0, 1'b1, 1'b1);
+    tage.update(meta, 0, 1'b0);
+    check_entry("counter at -4, right", tage, 1, meta.index[1], 0, meta.tag[1], -4, 1'b1);
+    meta = tage.predict(pc, history, 0, 1'b1, 1'b1);
+    check("useful provider decides", meta.taken, 0);
+    tage.update(meta, 0, 1'b1);
+    check_entry("counter at -4, wrong", tage, 1, meta.index[1], 0, meta.tag[1], -3, 1'b0);
+    check_entry("allocated above", tage, 2, meta.index[2], 0, meta.tag[2], 0, 1'b0);
+
+    // The use-alternate counter saturates at 7 and -8
+    tage = new(sizes);
+    meta = tage.predict(pc, history, 0, 1'b0, 1'b1);
+    for (int i = 0; i < 40; i++) begin
+      // Only table 0 matches, as a new provider, whatever the last update allocated
+      tage.poke(0, meta.index[0], 0, meta.tag[0], 0, 1'b0);
+      for (int unsigned t = 1; t < tables; t++) begin
+        tage.poke(t, meta.index[t], 0, meta.tag[t] ^ 1, 0, 1'b0);
+      end
+      meta = tage.predict(pc, history, 0, 1'b0, 1'b1);
+      tage.update(meta, 0, i >= 20);
+      if (i == 19) check("use-alternate at 7", longint'(tage.use_alt_counter()), 7);
+    end
+    check("use-alternate at -8", longint'(tage.use_alt_counter()), -8);
+
+    // Aging clears every useful bit once per period of updating blocks
+    tage = new(sizes);
+    tage.poke(0, 5, 0, 1, 0, 1'b1);
+    tage.poke(last, 7, 1, 1, 0, 1'b1);
+    for (int unsigned i = 0; i < AgePeriod - 1; i++) tage.count_update();
+    tage.peek(last, 7, 1, tag, ctr, useful);
+    check("useful before the period ends", useful, 1);
+    tage.count_update();
+    check_entry("aged, first table", tage, 0, 5, 0, 1, 0, 1'b0);
+    check_entry("aged, last table", tage, last, 7, 1, 1, 0, 1'b0);
+    check("useful resets", tage.useful_resets, 1);
+
+    // A disabled TAGE reads nothing and takes the base
+    tage.poke(0, meta.index[0], 0, meta.tag[0], 3, 1'b1);
+    meta = tage.predict(pc, history, 0, 1'b0, 1'b0);
+    check("disabled provider", meta.provider, 0);
+    check("disabled direction", meta.taken, 0);
+    check("disabled free", meta.free, 0);
+  endtask
+
+  function automatic void check_indirect(
+      string name, sq_ref_indirect indirect, int unsigned table_index, int unsigned index,
+      int unsigned tag, int unsigned ctr, longint unsigned target);
+    bit seen_valid;
+    int unsigned seen_tag;
+    int unsigned seen_ctr;
+    longint unsigned seen_target;
+    indirect.peek(table_index, index, seen_valid, seen_tag, seen_ctr, seen_target);
+    check({name, " valid"}, seen_valid, 1);
+    check({name, " tag"}, seen_tag, tag);
+    check({name, " counter"}, seen_ctr, ctr);
+    check({name, " target"}, seen_target, target);
+  endfunction
+
+  // Indirect provider, counter, replacement and allocation
+  task automatic test_indirect_rules(bit small_build);
+    sq_ref_sizes_t sizes = sq_ref_sizes(small_build);
+    sq_ref_history history = new(sizes);
+    sq_ref_indirect indirect = new(sizes);
+    sq_ref_ind_meta_t meta;
+    longint unsigned pc = Base + 64'h3456;
+    longint unsigned target[5] = '{
+        Base + 64'h100,
+        Base + 64'h200,
+        Base + 64'h300,
+        Base + 64'h400,
+        Base + 64'h500
+    };
+    for (int i = 0; i < 700; i++) history.add(1'(random64() >> 63));
+
+    meta = indirect.predict(pc, history, 1'b1);
+    check("indirect empty provider", meta.provider, 0);
+    check("indirect empty free", meta.free, 3'b111);
+    indirect.update(meta, target[0], 1'b0);
+    check_indirect("first allocation", indirect, 0, meta.index[0], meta.tag[0], 0, target[0]);
+
+    meta = indirect.predict(pc, history, 1'b1);
+    check("indirect provider", meta.provider, 1);
+    check("indirect target", meta.target, target[0]);
+    check("free at counter 0", meta.free, 3'b111);
+    indirect.update(meta, target[0], 1'b1);
+    check_indirect("right target", indirect, 0, meta.index[0], meta.tag[0], 1, target[0]);
+    check("no allocation when right", indirect.allocations, 1);
+
+    meta = indirect.predict(pc, history, 1'b1);
+    check("not free above counter 0", meta.free, 3'b110);
+    indirect.update(meta, target[1], 1'b0);
+    check_indirect("wrong target lowers", indirect, 0, meta.index[0], meta.tag[0], 0, target[0]);
+    check_indirect("allocation above", indirect, 1, meta.index[1], meta.tag[1], 0, target[1]);
+
+    meta = indirect.predict(pc, history, 1'b1);
+    check("longer provider", meta.provider, 2);
+    check("longer target", meta.target, target[1]);
+    indirect.update(meta, target[2], 1'b0);
+    check_indirect("counter 0 replaces", indirect, 1, meta.index[1], meta.tag[1], 0, target[2]);
+    check_indirect("last table", indirect, 2, meta.index[2], meta.tag[2], 0, target[2]);
+
+    meta = indirect.predict(pc, history, 1'b1);
+    check("last provider", meta.provider, 3);
+    indirect.update(meta, target[3], 1'b0);
+    check_indirect("last replaced", indirect, 2, meta.index[2], meta.tag[2], 0, target[3]);
+    check("nothing above the last table", indirect.allocations, 3);
+
+    meta = indirect.predict(pc, history, 1'b0);
+    check("disabled indirect provider", meta.provider, 0);
+    check("disabled indirect free", meta.free, 0);
+    indirect.update(meta, target[4], 1'b0);
+    check("disabled indirect allocates nothing", indirect.allocations, 3);
+  endtask
+
+  // Push, pop, wrap, depth and restore
+  task automatic test_ras();
+    sq_ref_ras ras = new(4);
+    sq_ref_ras_checkpoint_t saved;
+    check("empty stack", ras.top_valid(), 0);
+    ras.push(64'h100);
+    ras.push(64'h200);
+    check("depth after pushes", ras.valid_depth(), 2);
+    check("top after pushes", ras.top(), 64'h200);
+    saved = ras.checkpoint();
+
+    // A wrong path pops below the checkpoint and overwrites the entry under it
+    ras.pop();
+    ras.push(64'h300);
+    ras.pop();
+    ras.pop();
+    ras.push(64'h400);
+    ras.restore(saved, SqRasPop, 0);
+    check("restored and popped depth", ras.valid_depth(), 1);
+    check("entry below the top stays overwritten", ras.top(), 64'h400);
+    ras.restore(saved, SqRasNone, 0);
+    check("restored top", ras.top(), 64'h200);
+    check("restored depth", ras.valid_depth(), 2);
+    ras.restore(saved, SqRasPopPush, 64'h500);
+    check("pop then push", ras.top(), 64'h500);
+    check("pop then push depth", ras.valid_depth(), 2);
+    check("pop then push pointer", ras.top_pointer(), saved.pointer);
+
+    // Overflow overwrites the oldest, and the depth stops at the size
+    ras = new(4);
+    for (int i = 0; i < 6; i++) ras.push(64'h1000 + i);
+    check("full depth", ras.valid_depth(), 4);
+    check("wrapped pointer", ras.top_pointer(), 2);
+    for (int i = 5; i >= 2; i--) begin
+      check($sformatf("pop %0d valid", i), ras.top_valid(), 1);
+      check($sformatf("pop %0d", i), ras.top(), 64'h1000 + i);
+      ras.pop();
+    end
+    check("emptied", ras.top_valid(), 0);
+    ras.pop();
+    check("pop when empty", ras.valid_depth(), 0);
+    check("pointer moves when empty", ras.top_pointer(), 1);
+  endtask
+
+  // Program names from trace paths, and the list of random-data programs
+  task automatic test_programs();
+    check("program name", sq_ref_program_name("/x/progs/databranch.trace") == "databranch", 1);
+    check("bare program name", sq_ref_program_name("sort") == "sort", 1);
+    check("random data", sq_ref_carries_ratio("databranch"), 0);
+    check("history predicts", sq_ref_carries_ratio("bytecode"), 1);
   endtask
 
   initial begin
     test_decode();
-    test_ras_repair();
+    test_programs();
+    test_ras();
     for (int build = 0; build < 2; build++) begin
       test_sizes(build[0]);
+      test_folds(build[0]);
+      test_hashes(build[0]);
+      test_tage_rules(build[0]);
+      test_indirect_rules(build[0]);
       test_loop(build[0]);
-      test_alternating(build[0]);
+      test_alternating(build[0], 1'b1);
+      test_alternating(build[0], 1'b0);
       test_edge(build[0]);
       test_three(build[0]);
-      test_returns(build[0]);
+      test_returns(build[0], 1'b1);
+      test_returns(build[0], 1'b0);
       test_indirect(build[0]);
+      test_indirect_history(build[0], 1'b1);
+      test_indirect_history(build[0], 1'b0);
       test_mid_packet(build[0]);
     end
     if (errors == 0) $display("tb_ref: PASS");

@@ -115,6 +115,8 @@ module sq_tb_backend
   longint unsigned redirects_sent;
   longint unsigned redirects_by_kind[4];
   longint unsigned mispredicts_cond;
+  longint unsigned mispredicts_return;
+  longint unsigned mispredicts_indirect;
   longint unsigned faults_handled;
   longint unsigned interrupts;
   longint unsigned fences;
@@ -197,7 +199,27 @@ module sq_tb_backend
     insns_at_reset = insns_checked;
     ref_model = new(FetchBytes == 16);
     gshare_model = new(FetchBytes == 16);
+    ref_model.set_enables(model_enables());
+    mispredicts_cond = 0;
+    mispredicts_return = 0;
+    mispredicts_indirect = 0;
     pagemap.build(image, touched_pages, code_lines, memory, rng, knobs);
+  endfunction
+
+  // The reference runs every predictor unless the row's CTRL knob turns one off
+  function automatic int unsigned model_enables();
+    int unsigned ctrl;
+    if (!$value$plusargs("ctrl=%d", ctrl)) ctrl = 'hff;
+    return ctrl;
+  endfunction
+
+  // Return and indirect mispredicts by the kind of the redirected trace instruction
+  function automatic void count_target_mispredict(record_t record);
+    int t = record.trace_index + record.count - 1;
+    int unsigned insn = trace.insns[t].rvc ? (trace.insns[t].insn & 'hffff) : trace.insns[t].insn;
+    sq_cfi_e kind = sq_ref_pkg::sq_ref_cfi_kind(insn, trace.insns[t].rvc);
+    if (kind == SqCfiRet || kind == SqCfiRetCall) mispredicts_return++;
+    if (kind == SqCfiInd || kind == SqCfiIndCall) mispredicts_indirect++;
   endfunction
 
   // Decide a back-end redirect; arrivals are dropped until it is sampled
@@ -358,6 +380,7 @@ module sq_tb_backend
     if (sq_tb_is_cfi(previous.cls)) begin
       bit taken = expected_pc != previous.pc + u64_t'(2 * previous.len_hw);
       if (previous.cls == SqUopBranch) mispredicts_cond++;
+      count_target_mispredict(previous);
       decide(SqRedirMispredict, previous.idx, previous.offset, taken, expected_pc, rng.range(
              0, knobs.mispredict_delay));
     end else begin
@@ -621,7 +644,6 @@ module sq_tb_backend
     cycle = 0;
     foreach (pc_generation[i]) pc_generation[i] = 0;
     foreach (redirects_by_kind[i]) redirects_by_kind[i] = 0;
-    mispredicts_cond = 0;
     faults_handled = 0;
     interrupts = 0;
     fences = 0;

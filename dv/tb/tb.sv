@@ -68,6 +68,7 @@ module tb;
   longint unsigned axi_errors;
   longint unsigned tlb_requests;
   longint unsigned icache_misses;
+  longint unsigned update_drops;
 
   // Design under test
   `SQ_TB_DUT u_dut (
@@ -260,6 +261,7 @@ module tb;
              value[5]);
     $display("SQ-TB: counters %s %0d, %s %0d, %s %0d, %s %0d, %s %0d", name[6], value[6], name[7],
              value[7], name[8], value[8], name[9], value[9], name[10], value[10]);
+    update_drops = value[8];
     if (value[9] != u_backend.uop_transfers)
       sq_tb_error($sformatf("UOPS %0d, transfers seen %0d", value[9], u_backend.uop_transfers));
     if (value[1] != u_backend.redirects_sent)
@@ -307,6 +309,10 @@ module tb;
     real ref_mpki;
     real gshare_mpki;
     real rtl_mpki;
+    real rtl_return_mpki;
+    real rtl_indirect_mpki;
+    string program_name;
+    string ratio;
     longint unsigned insns = u_backend.ref_model.insns();
     longint unsigned run_insns = u_backend.insns_checked - u_backend.insns_at_reset;
     string prefetch;
@@ -356,9 +362,25 @@ module tb;
       rtl_mpki = 1000.0 * real'(u_backend.mispredicts_cond) / real'(insns);
       ref_mpki = u_backend.ref_model.cond_mpki();
       gshare_mpki = u_backend.gshare_model.cond_mpki();
-      $display("MEASURE conditional MPKI [%s]: RTL %0.3f, reference %0.3f, gshare %0.3f (%0d %s)",
-               knobs.make_target, rtl_mpki, ref_mpki, gshare_mpki,
-               u_backend.ref_model.cond_branches(), "conditional branches");
+      program_name = sq_ref_pkg::sq_ref_program_name(knobs.trace_file);
+      if (!sq_ref_pkg::sq_ref_carries_ratio(program_name))
+        ratio = "reported, does not carry the ratio";
+      else if (gshare_mpki == 0.0) ratio = "no gshare mispredicts";
+      else ratio = $sformatf("RTL to gshare %0.3f", rtl_mpki / gshare_mpki);
+      $display(
+          "MEASURE conditional MPKI [%s]: RTL %0.3f, reference %0.3f, gshare %0.3f (%0d %s); %s",
+          knobs.make_target, rtl_mpki, ref_mpki, gshare_mpki, u_backend.ref_model.cond_branches(),
+          "conditional branches", ratio);
+      rtl_return_mpki   = 1000.0 * real'(u_backend.mispredicts_return) / real'(insns);
+      rtl_indirect_mpki = 1000.0 * real'(u_backend.mispredicts_indirect) / real'(insns);
+      $display(
+          "MEASURE target MPKI [%s]: returns RTL %0.3f, reference %0.3f; %s %0.3f, %s %0.3f (%s)",
+          knobs.make_target, rtl_return_mpki, u_backend.ref_model.return_mpki(), "indirect RTL",
+          rtl_indirect_mpki, "reference", u_backend.ref_model.indirect_mpki(),
+          $sformatf("%0d returns, %0d indirect jumps", u_backend.ref_model.returns(),
+                    u_backend.ref_model.indirects()));
+      $display("MEASURE update drops [%s]: UPDATE_DROP %0d over %0d committed blocks",
+               knobs.make_target, update_drops, u_backend.blocks_committed);
     end
   endtask
 
