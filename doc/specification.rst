@@ -321,9 +321,11 @@ The rest enter a small queue per array. A queued update is a read-modify-write o
 plain write where the row holds one entry and the update has all of it. It issues in a cycle in
 which prediction does not read its bank. Updates to different rows issue out of order and updates
 to one row stay in order. A queue issues to every bank that the prediction read of the cycle does
-not use, one entry per bank. An update that has waited eight cycles holds S0 for one cycle: no
-block moves from S0 and no prediction read is made, so every aged entry takes its bank and no
-prediction ever sees a partial read. An update that meets a full queue is dropped and counted in
+not use, one entry per bank. An update's wait counts from its entry into the queue and goes on
+through its read. An update that has waited eight cycles holds S0 for one cycle: no block moves
+from S0 and no prediction read is made, so every aged entry takes its bank and no prediction ever
+sees a partial read. A read-modify-write that is aged at its read is still aged at its write, so
+it holds S0 for both. An update that meets a full queue is dropped and counted in
 UPDATE_DROP. The bimodal arrays and the BTB have one queue each, and so does every TAGE table. The
 three indirect tables have one queue each and share a store of four pending targets, and an
 update that finds the store full is dropped like one that meets a full queue.
