@@ -4,6 +4,8 @@ sq_sram_sp.sv
 sq_pred_updq.sv
 sq_btb.sv
 sq_bim.sv
+sq_tage_table.sv
+sq_tage.sv
 sq_ubtb.sv
 sq_bpu_slot_sel.sv
 sq_bpu.sv
