@@ -9,6 +9,8 @@ sq_tage.sv
 sq_ind_table.sv
 sq_ind.sv
 sq_ubtb.sv
+sq_hist.sv
+sq_ras.sv
 sq_bpu_slot_sel.sv
 sq_bpu.sv
 sq_ftq.sv

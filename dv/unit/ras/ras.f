@@ -1,0 +1,3 @@
+../../../rtl/sq_pkg.sv
+../../../rtl/sq_ras.sv
+tb_ras.sv
