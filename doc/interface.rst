@@ -403,9 +403,9 @@ While ``rst_ni`` is low, no port takes or offers a transfer: ``axi_ar_valid_o``,
 ``axi_r_ready_o``, ``tlb_req_valid_o``, ``uop_valid_o`` and ``reg_rsp_valid_o`` are low, and
 requests on the input ports are ignored. The outside devices share the reset, so an AXI response or
 TLB response for a request made before reset must not arrive after it. In the first cycle after
-reset ends, the block at ``boot_pc_i`` is allocated with FTQ index 0 and a register request is
-taken. Fetch takes the block one cycle later.
-The predictor arrays are cleared by a sweep after reset, and the front end predicts fall-through
+reset ends, ``boot_pc_i`` is sampled and a register request is taken. The block at the boot PC
+is allocated with FTQ index 0 in the second cycle, and fetch takes it in the same cycle. The
+predictor arrays are cleared by a sweep after reset, and the front end predicts fall-through
 until the sweep ends.
 
 Requests that meet

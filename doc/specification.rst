@@ -575,12 +575,14 @@ across it, or across a change of privilege, translation mode or ASID, is sent ag
 Reset
 -----
 
-Reset clears every control flop and starts the predictor sweeps. The S0 PC takes ``boot_pc_i`` at
-the clock edges during reset, so the clock must run for at least one cycle while reset is asserted.
-The boot block is allocated in the first cycle after reset. F0, the F2 register and the micro-op
-queue accept their first transfer one cycle later, and the FTQ holds the block meanwhile. While reset is asserted no port
-takes or offers a transfer. The SRAM contents are not reset and are never read before they are
-written or swept. The block has one reset domain, so a reset always resets every unit together
+Reset clears every control flop, the history buffer and its folds, and starts the predictor
+sweeps. The reset net drives only the reset pins of flops. S0 has a valid flop that reset clears,
+and it loads ``boot_pc_i`` in the first cycle after reset, so the clock need not run while reset is
+asserted. The boot block is allocated in the second cycle after reset and enters F0 through the
+empty-queue bypass in the same cycle. The FTQ opens its allocation and fetch handshakes from a
+reset flop in that cycle too. While reset is asserted no port takes or offers a transfer. The SRAM
+contents and the return-stack entries are not reset and are never read before they are written or
+swept. The block has one reset domain, so a reset always resets every unit together
 with the outside devices.
 
 Targets and how they are measured

@@ -2,6 +2,7 @@ dv/ref/sq_ref_pkg.sv
 dv/tb/sq_tb_pkg.sv
 dv/tb/sq_tb_cover_pkg.sv
 dv/tb/sq_tb_uopc_pkg.sv
+dv/tb/sq_tb_pred_pkg.sv
 dv/tb/sq_tb_axi_mem.sv
 dv/tb/sq_tb_walker.sv
 dv/tb/sq_tb_backend.sv
@@ -15,4 +16,11 @@ dv/tb/sq_tb_icache_watch.sv
 dv/tb/sq_tb_uopc_incl.sv
 dv/tb/sq_tb_cover_bind.sv
 dv/tb/sq_tb_check_bind.sv
+dv/tb/sq_tb_hist_check.sv
+dv/tb/sq_tb_hist_commit_check.sv
+dv/tb/sq_tb_ras_check.sv
+dv/tb/sq_tb_pred_quiet_check.sv
+dv/tb/sq_tb_updq_count.sv
+dv/tb/sq_tb_pred_binds.sv
+dv/tb/sq_tb_ras_bind.sv
 dv/tb/tb.sv

@@ -1,8 +1,9 @@
 // Next-PC stage, prediction pipeline and redirect arbiter.
-// S0 holds the PC, searches the micro-BTB, allocates the block in the FTQ with the micro-BTB's
-// prediction and reads the main BTB and the bimodal arrays. S1 turns the array data into the final
-// prediction and compares it with S0's, and S2 writes it to the FTQ and overrides S0 when the two
-// differ. Every redirect source is ranked here and broadcast to the whole front end.
+// S0 holds the PC, searches the micro-BTB, takes a return's target from the return stack, adds the
+// block to the speculative history and return stack, allocates it in the FTQ and reads the BTB,
+// bimodal, TAGE and indirect arrays. S1 turns the array data into the final prediction and compares
+// it with S0's, and S2 writes it to the FTQ and overrides S0 when the two differ, rebuilding the
+// history and return stack from the block's checkpoint. Every redirect source is ranked here.
 module sq_bpu
   import sq_pkg::*;
 #(
@@ -32,11 +33,22 @@ module sq_bpu
     output sq_pred_t      s2_pred_o,
     output sq_pred_meta_t s2_meta_o,
 
+    // Checkpoint of a block named by a back-end or pre-decode redirect, one cycle later
+    input logic          restore_valid_i,
+    input logic          restore_from_s2_i,
+    input sq_hist_cp_t   restore_hist_i,
+    input sq_ras_cp_t    restore_ras_i,
+    input sq_hist_bits_t restore_bits_i,
+    input sq_ras_act_t   restore_act_i,
+
     // Commit updates and controls
     input  sq_pred_update_t update_i,
     input  logic            ubtb_enable_i,
     input  logic            btb_enable_i,
     input  logic            bim_enable_i,
+    input  logic            tage_enable_i,
+    input  logic            ras_enable_i,
+    input  logic            ind_enable_i,
     output logic            update_drop_o
 );
 
@@ -66,6 +78,33 @@ module sq_bpu
       tag[UbtbTagBits-pos] = tag[UbtbTagBits-pos] ^ pc[pos];
     end
     return tag;
+  endfunction
+
+  // History bits of a block: its conditional slots up to the end, taken only at a taken end
+  function automatic sq_hist_bits_t pred_bits(input sq_pred_t pred);
+    sq_hist_bits_t bits;
+    bits = '0;
+    for (int s = 0; s < 2; s++) begin
+      if (pred.slots[s].valid && pred.slots[s].kind == SqCfiBranch) begin
+        bits.bits[bits.count[0]] = pred.taken && (pred.slots[s].offset == pred.end_offset);
+        bits.count = bits.count + 1'b1;
+      end
+    end
+    return bits;
+  endfunction
+
+  // Kind of the taken end, which is always the last slot inside the block
+  function automatic sq_cfi_e end_kind(input logic taken, input sq_br_slot_t [1:0] slots);
+    if (!taken) return SqCfiNone;
+    return slots[1].valid ? slots[1].kind : slots[0].kind;
+  endfunction
+
+  function automatic logic is_return(input sq_cfi_e kind);
+    return (kind == SqCfiRet) || (kind == SqCfiRetCall);
+  endfunction
+
+  function automatic logic is_indirect(input sq_cfi_e kind);
+    return (kind == SqCfiInd) || (kind == SqCfiIndCall);
   endfunction
 
   // Redirect arbiter: back end, then pre-decode, then the S2 override
@@ -105,10 +144,11 @@ module sq_bpu
   end
 
   // S0: PC register and micro-BTB
-  logic s0_valid;
+  logic s0_valid_q;
   logic s0_fire;
   sq_vaddr_t s0_pc_q;
   sq_vaddr_t s0_pc;
+  sq_vaddr_t s0_next_pc;
 
   logic ubtb_hit;
   logic [UbtbIndexBits-1:0] ubtb_index;
@@ -116,24 +156,26 @@ module sq_bpu
   logic [UbtbLoBits-1:0] ubtb_lo;
   sq_carry_e ubtb_carry;
   sq_vaddr_t ubtb_next_pc;
+  logic [VaddrBits-1:1] ubtb_fall_pc;
 
-  // S0 holds a PC whenever reset is released. Reset is released synchronously, so it can qualify
-  // the valid directly and the boot block is offered in the first cycle after reset.
-  assign s0_valid = rst_ni;
+  // S0 takes the boot PC in the first cycle after reset and holds a block from the next cycle on
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) s0_valid_q <= 1'b0;
+    else s0_valid_q <= 1'b1;
+  end
+
   assign s0_pc = s0_pc_q;
 
-  assign alloc_valid_o = s0_valid && !redirect_o.valid;
+  assign alloc_valid_o = s0_valid_q && !redirect_o.valid;
   assign alloc_pc_o = s0_pc;
-  assign alloc_next_pc_o = ubtb_next_pc;
+  assign alloc_next_pc_o = s0_next_pc;
   assign alloc_pred_o = ubtb_pred;
   assign s0_fire = alloc_valid_o && alloc_ready_i;
 
-  // The boot PC is loaded on the clock edges while reset is held, which keeps a boot mux out of
-  // the micro-BTB loop. The synchronous release guarantees at least one such edge.
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) s0_pc_q <= boot_pc_i;
+    if (!s0_valid_q) s0_pc_q <= boot_pc_i;
     else if (redirect_o.valid) s0_pc_q <= redirect_o.target;
-    else if (s0_fire) s0_pc_q <= ubtb_next_pc;
+    else if (s0_fire) s0_pc_q <= s0_next_pc;
   end
 
   // Commit branches for the micro-BTB counters, up to the block end
@@ -173,6 +215,7 @@ module sq_bpu
       .target_lo_o   (ubtb_lo),
       .target_carry_o(ubtb_carry),
       .next_pc_o     (ubtb_next_pc),
+      .fall_pc_o     (ubtb_fall_pc),
       .train_valid_i (ubtb_train),
       .train_keep_i  (s2_keep_q),
       .train_tag_i   (s2_tag_q),
@@ -187,6 +230,72 @@ module sq_bpu
       .update_cfi_i  (update_cfi),
       .update_taken_i(update_i.br_taken)
   );
+
+  // Speculative history and return stack. An override rebuilds them in its own cycle from S2's
+  // checkpoint, and a back-end or pre-decode redirect one cycle later from the FTQ's.
+  logic override_win;
+  logic restore;
+  sq_hist_cp_t restore_hist;
+  sq_hist_bits_t restore_bits;
+  sq_ras_cp_t restore_ras;
+  sq_ras_act_t restore_act;
+  sq_hist_cp_t hist_cur;
+  sq_hist_bits_t s0_bits;
+  sq_ras_cp_t ras_cur;
+  sq_ras_act_t s0_act;
+  logic ras_top_valid;
+  sq_vaddr_t ras_top;
+  sq_pred_meta_t s2_meta_q;
+  sq_hist_bits_t s2_bits;
+  sq_ras_act_t s2_act_q;
+
+  assign override_win = redirect_o.valid && (redirect_o.src == SqSrcOverride);
+  assign restore = override_win || restore_valid_i;
+  assign restore_hist = (override_win || restore_from_s2_i) ? s2_meta_q.hist : restore_hist_i;
+  assign restore_ras = (override_win || restore_from_s2_i) ? s2_meta_q.ras : restore_ras_i;
+  assign restore_bits = override_win ? s2_bits : restore_bits_i;
+  assign restore_act = override_win ? s2_act_q : restore_act_i;
+
+  assign s0_bits = pred_bits(ubtb_pred);
+  assign s0_act.op = sq_ras_op(end_kind(ubtb_pred.taken, ubtb_pred.slots));
+  assign s0_act.push = ubtb_fall_pc;
+
+  sq_hist #(
+      .Cfg(Cfg)
+  ) u_hist (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cur_o         (hist_cur),
+      .s0_fire_i     (s0_fire),
+      .s0_bits_i     (s0_bits),
+      .restore_i     (restore),
+      .restore_cp_i  (restore_hist),
+      .restore_bits_i(restore_bits)
+  );
+
+  sq_ras #(
+      .Cfg(Cfg)
+  ) u_ras (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .top_valid_o  (ras_top_valid),
+      .top_o        (ras_top),
+      .cur_o        (ras_cur),
+      .s0_fire_i    (s0_fire),
+      .s0_act_i     (s0_act),
+      .restore_i    (restore),
+      .restore_cp_i (restore_ras),
+      .restore_act_i(restore_act)
+  );
+
+  // A predicted return takes the stack's top. The select sits last, after the micro-BTB search
+  // and the stack's restore, because both arrive late.
+  logic s0_use_ras;
+
+  assign s0_use_ras = ras_enable_i && ras_top_valid && is_return(
+      end_kind(ubtb_pred.taken, ubtb_pred.slots)
+  );
+  assign s0_next_pc = s0_use_ras ? ras_top : ubtb_next_pc;
 
   // Main BTB and bimodal arrays, read in S0
   logic btb_resp_valid;
@@ -207,7 +316,7 @@ module sq_bpu
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .enable_i    (btb_enable_i),
-      .req_valid_i (s0_valid),
+      .req_valid_i (s0_fire),
       .req_pc_i    (s0_pc),
       .resp_valid_o(btb_resp_valid),
       .resp_hit_o  (btb_resp_hit),
@@ -224,7 +333,7 @@ module sq_bpu
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .enable_i    (bim_enable_i),
-      .req_valid_i (s0_valid),
+      .req_valid_i (s0_fire),
       .req_pc_i    (s0_pc),
       .resp_valid_o(bim_resp_valid),
       .resp_p_o    (bim_resp_p),
@@ -234,7 +343,57 @@ module sq_bpu
       .busy_o      (bim_busy)
   );
 
-  assign update_drop_o = btb_drop || bim_drop;
+  // TAGE and indirect tables, read in S0 with the history before the block
+  logic tage_resp_valid;
+  logic [1:0] tage_resp_taken;
+  sq_tage_meta_t tage_resp_meta;
+  logic tage_drop;
+  logic tage_busy;
+  logic [1:0] btb_dir;
+  logic ind_resp_valid;
+  logic ind_resp_hit;
+  sq_vaddr_t ind_resp_target;
+  sq_ind_meta_t ind_resp_meta;
+  logic ind_drop;
+  logic ind_busy;
+
+  sq_tage #(
+      .Cfg(Cfg)
+  ) u_tage (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .enable_i    (tage_enable_i),
+      .req_valid_i (s0_fire),
+      .req_pc_i    (s0_pc),
+      .req_hist_i  (hist_cur),
+      .resp_valid_o(tage_resp_valid),
+      .base_taken_i(btb_dir),
+      .resp_taken_o(tage_resp_taken),
+      .resp_meta_o (tage_resp_meta),
+      .update_i    (update_i),
+      .drop_o      (tage_drop),
+      .busy_o      (tage_busy)
+  );
+
+  sq_ind #(
+      .Cfg(Cfg)
+  ) u_ind (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .enable_i     (ind_enable_i),
+      .req_valid_i  (s0_fire),
+      .req_pc_i     (s0_pc),
+      .req_hist_i   (hist_cur),
+      .resp_valid_o (ind_resp_valid),
+      .resp_hit_o   (ind_resp_hit),
+      .resp_target_o(ind_resp_target),
+      .resp_meta_o  (ind_resp_meta),
+      .update_i     (update_i),
+      .drop_o       (ind_drop),
+      .busy_o       (ind_busy)
+  );
+
+  assign update_drop_o = btb_drop || bim_drop || tage_drop || ind_drop;
 
   // S1 registers
   logic s1_valid_q;
@@ -245,6 +404,9 @@ module sq_bpu
   sq_carry_e s1_s0_carry_q;
   logic s1_ubtb_hit_q;
   logic [UbtbIndexBits-1:0] s1_ubtb_index_q;
+  sq_hist_cp_t s1_hist_q;
+  sq_ras_cp_t s1_ras_q;
+  logic s1_ras_enable_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) s1_valid_q <= 1'b0;
@@ -260,6 +422,9 @@ module sq_bpu
       s1_s0_carry_q <= ubtb_carry;
       s1_ubtb_hit_q <= ubtb_hit;
       s1_ubtb_index_q <= ubtb_index;
+      s1_hist_q <= hist_cur;
+      s1_ras_q <= ras_cur;
+      s1_ras_enable_q <= ras_enable_i;
     end
   end
 
@@ -269,12 +434,12 @@ module sq_bpu
   logic btb_hit;
   logic bim_valid;
   sq_br_slot_t [1:0] btb_slots;
-  logic [1:0] btb_dir;
+  logic [1:0] final_dir;
   sq_pred_t final_pred;
   logic final_taken_slot;
 
   assign s1_start = sq_hw_t'(s1_pc_q[PacketBits-1:1]);
-  assign arrays_ready = !btb_busy && !bim_busy;
+  assign arrays_ready = !btb_busy && !bim_busy && !tage_busy && !ind_busy;
   assign btb_hit = arrays_ready && btb_resp_valid && btb_resp_hit;
   assign bim_valid = arrays_ready && bim_resp_valid;
 
@@ -285,6 +450,7 @@ module sq_bpu
             kind: btb_resp_entry.slots[s].kind
         };
     assign btb_dir[s] = bim_valid && bim_resp_p[btb_resp_entry.slots[s].offset[HwIdxBits-1:0]];
+    assign final_dir[s] = tage_resp_valid ? tage_resp_taken[s] : btb_dir[s];
   end
 
   sq_bpu_slot_sel #(
@@ -293,7 +459,7 @@ module sq_bpu
       .start_i     (s1_start),
       .cut_i       (btb_hit && btb_resp_entry.cut),
       .slots_i     (btb_slots),
-      .dir_i       (btb_dir),
+      .dir_i       (final_dir),
       .pred_o      (final_pred),
       .taken_slot_o(final_taken_slot)
   );
@@ -328,7 +494,18 @@ module sq_bpu
 
   assign s1_packet = s1_pc_q[VaddrBits-1:PacketBits];
   assign s1_packet_inc = s1_packet + 1'b1;
-  assign final_target = slot_target[final_taken_slot];
+  sq_cfi_e final_kind;
+  logic s1_ras_valid;
+
+  assign final_kind   = end_kind(final_pred.taken, final_pred.slots);
+  assign s1_ras_valid = s1_ras_enable_q && (s1_ras_q.depth != '0);
+
+  always_comb begin
+    if (is_return(final_kind) && s1_ras_valid) final_target = {s1_ras_q.top, 1'b0};
+    else if (is_indirect(final_kind) && ind_resp_valid && ind_resp_hit)
+      final_target = ind_resp_target;
+    else final_target = slot_target[final_taken_slot];
+  end
   assign final_fall_pc = (final_pred.end_offset == LastHw) ? {s1_packet_inc, PacketBits'(0)} :
       {s1_packet, HwIdxBits'(final_pred.end_offset + 1'b1), 1'b0};
   assign final_next_pc = final_pred.taken ? final_target : final_fall_pc;
@@ -351,6 +528,9 @@ module sq_bpu
       default: s0_target[VaddrBits-1:UbtbLoBits+1] = ubtb_upper;
     endcase
     s0_target[UbtbLoBits:0] = {s1_s0_lo_q, 1'b0};
+    // S0 took a return's target from the top that the block's checkpoint holds
+    if (is_return(end_kind(s1_s0_pred_q.taken, s1_s0_pred_q.slots)) && s1_ras_valid)
+      s0_target = {s1_ras_q.top, 1'b0};
   end
 
   assign mismatch = (final_pred != s1_s0_pred_q) || (final_pred.taken && (final_target != s0_target));
@@ -421,11 +601,16 @@ module sq_bpu
     end
     final_meta.ubtb.hit = s1_ubtb_hit_q;
     final_meta.ubtb.index[UbtbIndexBits-1:0] = s1_ubtb_index_q;
+    final_meta.tage = tage_resp_meta;
+    final_meta.ind = ind_resp_meta;
+    final_meta.hist = s1_hist_q;
+    final_meta.ras = s1_ras_q;
   end
 
-  // S2 registers; the array-side outcome is settled in S1 so that S2 drives the override from flops
+  // S2 registers. The array-side outcome is settled in S1, so that S2 drives the override from
+  // flops. They hold through a redirect, so that the restore in the next cycle can still take
+  // S2's checkpoint.
   logic s2_mismatch_q;
-  sq_pred_meta_t s2_meta_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) s2_valid_q <= 1'b0;
@@ -433,7 +618,7 @@ module sq_bpu
   end
 
   always_ff @(posedge clk_i) begin
-    if (s1_valid_q) begin
+    if (s1_valid_q && !redirect_o.valid) begin
       s2_idx_q <= s1_idx_q;
       s2_pred_q <= final_pred;
       s2_next_pc_q <= final_next_pc;
@@ -446,9 +631,12 @@ module sq_bpu
       s2_offset_q <= train_offset;
       s2_lo_q <= train_lo;
       s2_carry_q <= train_carry;
-      s2_dir_q <= btb_dir;
+      s2_dir_q <= final_dir;
+      s2_act_q <= '{op: sq_ras_op(final_kind), push: final_fall_pc[VaddrBits-1:1]};
     end
   end
+
+  assign s2_bits = pred_bits(s2_pred_q);
 
   // S2 outputs. A redirect naming this block keeps its write; any older one squashes it.
   assign override_valid = s2_valid_q && s2_mismatch_q;
@@ -480,7 +668,7 @@ module sq_bpu
   else $error("sq_bpu: allocation in a redirect cycle");
 
   a_alloc_only_s0_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_o |-> s0_valid)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_o |-> s0_valid_q)
   else $error("sq_bpu: allocation without an S0 block");
 
   a_backend_first :
@@ -513,6 +701,20 @@ module sq_bpu
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s2_valid_o |-> (s2_pred_o.end_offset & OutsideMask) == '0)
   else $error("sq_bpu: S2 block end outside the packet");
+
+  a_restore_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) restore_valid_i |-> !override_win)
+  else $error("sq_bpu: an FTQ restore meets an override");
+
+  a_restore_s2_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) restore_valid_i |-> !s2_valid_q)
+  else $error("sq_bpu: an FTQ restore while S2 holds a block");
+
+  a_s0_bits_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s0_fire |-> !$isunknown(
+      {s0_bits, s0_act.op, hist_cur.ptr, ras_cur.ptr, ras_cur.depth}
+  ))
+  else $error("sq_bpu: unknown history or return-stack input");
 
   a_train_only_s2 :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ubtb_train |-> s2_valid_q)

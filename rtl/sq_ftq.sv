@@ -4,7 +4,9 @@
 // predictions, pre-decode summaries and outcome flags are flop arrays because fetch, redirects, the
 // PC port and the update read them in the same cycle, and prediction metadata sits in two
 // single-port SRAM banks by entry parity. When fetch has taken every allocated block, the S0 block
-// bypasses the queue and goes to F0 in the cycle it is allocated.
+// bypasses the queue and goes to F0 in the cycle it is allocated. A back-end or pre-decode redirect
+// reads the named block's checkpoint and hands it to the BPU in the next cycle with the block's
+// corrected history bits and return-stack action.
 module sq_ftq
   import sq_pkg::*;
 #(
@@ -39,6 +41,14 @@ module sq_ftq
     output logic            fetch_valid_o,
     output sq_fetch_block_t fetch_block_o,
     input  logic            fetch_ready_i,
+
+    // Checkpoint restore of a redirected block, one cycle after the redirect
+    output logic          restore_valid_o,
+    output logic          restore_from_s2_o,
+    output sq_hist_cp_t   restore_hist_o,
+    output sq_ras_cp_t    restore_ras_o,
+    output sq_hist_bits_t restore_bits_o,
+    output sq_ras_act_t   restore_act_o,
 
     // Commit and predictor update
     input  logic            commit_valid_i,
@@ -220,22 +230,27 @@ module sq_ftq
   assign pc_rd_entry = pc_rd_idx_q[EntryBits-1:0];
   assign pc_rd_following_entry = pc_rd_following[EntryBits-1:0];
 
-  // Allocation and bypass. Ready and valid are forced low in reset at the ports only. The internal
-  // transfers need no gating, because every pointer is held in reset.
+  // Allocation and bypass. Both handshakes open one cycle after reset, from a reset flop.
+  logic live_q;
   logic full;
   logic bypass;
   logic fetch_offer;
   logic alloc_fire;
   logic fetch_fire;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) live_q <= 1'b0;
+    else live_q <= 1'b1;
+  end
+
   assign full = (update_ptr_q.idx == bpu_q.idx) && (update_ptr_q.phase != bpu_q.phase);
-  assign alloc_ready_o = rst_ni && !full;
+  assign alloc_ready_o = live_q && !full;
   assign alloc_idx_o = bpu_q.idx;
-  assign alloc_fire = alloc_valid_i && !full && !redirect_i.valid;
+  assign alloc_fire = alloc_valid_i && alloc_ready_o && !redirect_i.valid;
 
   assign bypass = (ifu_q == bpu_q);
-  assign fetch_offer = bypass ? (alloc_valid_i && !full) : 1'b1;
-  assign fetch_valid_o = rst_ni && fetch_offer;
+  assign fetch_offer = live_q && (bypass ? (alloc_valid_i && !full) : 1'b1);
+  assign fetch_valid_o = fetch_offer;
   assign fetch_fire = fetch_offer && fetch_ready_i;
 
   // Fetch block
@@ -340,6 +355,41 @@ module sq_ftq
     endcase
   end
 
+  // Corrected history bits and return-stack action of the redirected block: its pre-decoded
+  // conditional branches up to the corrected end, and the kind of a taken end
+  logic [OffsetBits-1:0] end_plus;
+  logic [1:0] cfi_in;
+  logic [1:0] cfi_at_end;
+  sq_hist_bits_t redirect_bits;
+  sq_cfi_e redirect_end_kind;
+  sq_ras_act_t redirect_act;
+  logic [PcBits-HwIdxBits-1:0] redirect_packet;
+
+  assign end_plus = OffsetBits'(redirect_pred.end_offset) + 1'b1;
+  assign redirect_packet = redirect_start[PcBits-1:HwIdxBits];
+
+  always_comb begin
+    redirect_bits = '0;
+    redirect_end_kind = SqCfiNone;
+    for (int i = 0; i < 2; i++) begin
+      cfi_in[i] = summary_valid_q[redirect_entry] && !redirect_empty && cfi_valid[i] &&
+          cfi_plus[i] <= end_plus;
+      cfi_at_end[i] = cfi_in[i] && cfi_plus[i] == end_plus;
+      if (cfi_in[i] && summary_q[redirect_entry].cfi[i].kind == SqCfiBranch) begin
+        redirect_bits.bits[redirect_bits.count[0]] = redirect_pred.taken && cfi_at_end[i];
+        redirect_bits.count = redirect_bits.count + 1'b1;
+      end
+      if (cfi_at_end[i] && redirect_pred.taken)
+        redirect_end_kind = summary_q[redirect_entry].cfi[i].kind;
+    end
+    redirect_act.op = sq_ras_op(redirect_end_kind);
+    if (redirect_pred.end_offset == hw_idx_t'(Halfwords - 1)) begin
+      redirect_act.push = {redirect_packet + 1'b1, HwIdxBits'(0)};
+    end else begin
+      redirect_act.push = {redirect_packet, redirect_pred.end_offset + 1'b1};
+    end
+  end
+
   // Entry arrays, datapath only
   always_ff @(posedge clk_i) begin
     if (alloc_fire) start_pc_q[bpu_entry] <= alloc_pc_i[VaddrBits-1:1];
@@ -419,6 +469,42 @@ module sq_ftq
   end
 
   assign update_read = |bank_update;
+
+  // Restore of a back-end or pre-decode redirect: the bank read of this cycle, or S2's checkpoint
+  // when the redirect names the block that S2 writes now
+  logic restore_valid_q;
+  logic restore_from_s2_q;
+  logic restore_bank_q;
+  sq_hist_bits_t restore_bits_q;
+  sq_ras_act_t restore_act_q;
+  sq_pred_meta_t restore_meta;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) restore_valid_q <= 1'b0;
+    else restore_valid_q <= redirect_i.valid && (redirect_i.src != SqSrcOverride);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (redirect_i.valid) begin
+      restore_from_s2_q <= redirect_s2_same;
+      restore_bank_q <= redirect_idx[0];
+      restore_bits_q <= redirect_bits;
+      restore_act_q <= redirect_act;
+    end
+  end
+
+  assign restore_meta = bank_rdata[restore_bank_q];
+  assign restore_valid_o = restore_valid_q;
+  assign restore_from_s2_o = restore_from_s2_q;
+  assign restore_hist_o = restore_meta.hist;
+  assign restore_ras_o = restore_meta.ras;
+  assign restore_bits_o = restore_bits_q;
+  assign restore_act_o = restore_act_q;
+
+  // The rest of the metadata goes to the commit update only
+  logic unused_restore_meta;
+  assign unused_restore_meta = ^{restore_meta.btb, restore_meta.bim, restore_meta.ubtb,
+                                 restore_meta.tage, restore_meta.ind};
 
   // Pointer updates
   ptr_t ifu_after;
@@ -518,14 +604,27 @@ module sq_ftq
   assign pd_age = sq_ftq_age(pd_summary_idx_i, head_q.idx, Entries);
 
   a_reset_quiet :
-  assert property (@(posedge clk_i) !rst_ni |-> !alloc_ready_o && !fetch_valid_o && !update_o.valid)
+  assert property (@(posedge clk_i) !rst_ni |->
+      !alloc_ready_o && !fetch_valid_o && !update_o.valid && !restore_valid_o)
   else $error("FTQ offers a transfer in reset");
 
   a_valid_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {alloc_ready_o, fetch_valid_o, update_o.valid, head_o}
+      {alloc_ready_o, fetch_valid_o, update_o.valid, head_o, restore_valid_o}
   ))
   else $error("FTQ valid or ready unknown");
+
+  a_restore_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) restore_valid_o && !restore_from_s2_o |->
+      !$isunknown(
+      {restore_hist_o, restore_ras_o.ptr, restore_ras_o.depth, restore_bits_o}
+  ))
+  else $error("FTQ restores an unknown checkpoint");
+
+  a_restore_bits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      restore_valid_o |-> restore_bits_o.count <= 2'd2)
+  else $error("FTQ restore with more than two history bits");
 
   a_inputs_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(

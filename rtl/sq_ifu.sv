@@ -82,6 +82,12 @@ module sq_ifu
   sq_pred_t s2_pred;
   sq_pred_meta_t s2_meta;
   sq_pred_update_t update;
+  logic restore_valid;
+  logic restore_from_s2;
+  sq_hist_cp_t restore_hist;
+  sq_ras_cp_t restore_ras;
+  sq_hist_bits_t restore_bits;
+  sq_ras_act_t restore_act;
 
   // FTQ to F0
   logic fetch_valid;
@@ -155,10 +161,19 @@ module sq_ifu
       .s2_idx_o           (s2_idx),
       .s2_pred_o          (s2_pred),
       .s2_meta_o          (s2_meta),
+      .restore_valid_i    (restore_valid),
+      .restore_from_s2_i  (restore_from_s2),
+      .restore_hist_i     (restore_hist),
+      .restore_ras_i      (restore_ras),
+      .restore_bits_i     (restore_bits),
+      .restore_act_i      (restore_act),
       .update_i           (update),
       .ubtb_enable_i      (ubtb_enable),
       .btb_enable_i       (btb_enable),
       .bim_enable_i       (bim_enable),
+      .tage_enable_i      (tage_enable),
+      .ras_enable_i       (ras_enable),
+      .ind_enable_i       (ind_enable),
       .update_drop_o      (update_drop)
   );
 
@@ -184,6 +199,12 @@ module sq_ifu
       .fetch_valid_o     (fetch_valid),
       .fetch_block_o     (fetch_block),
       .fetch_ready_i     (fetch_ready),
+      .restore_valid_o   (restore_valid),
+      .restore_from_s2_o (restore_from_s2),
+      .restore_hist_o    (restore_hist),
+      .restore_ras_o     (restore_ras),
+      .restore_bits_o    (restore_bits),
+      .restore_act_o     (restore_act),
       .commit_valid_i    (commit_valid_i),
       .commit_idx_i      (commit_idx_i),
       .update_o          (update),
@@ -368,7 +389,7 @@ module sq_ifu
 
   // Enables of the units that are not built yet
   logic unused_enables;
-  assign unused_enables = ^{tage_enable, ras_enable, ind_enable, uopc_enable};
+  assign unused_enables = uopc_enable;
 
   // Port behaviour in reset
   a_quiet_in_reset :

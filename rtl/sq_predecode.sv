@@ -385,6 +385,36 @@ module sq_predecode
         (final_taken && final_direct && !final_target_match);
   end
 
+  // History check: the conditional branches up to the predicted end against the predicted
+  // conditional slots, in number and in the outcome of the last one
+  logic [1:0] pd_branch_count;
+  logic pd_branch_taken;
+  logic [1:0] pred_branch_count;
+  logic pred_branch_taken;
+  logic hist_mismatch;
+
+  always_comb begin
+    pd_branch_count = 2'd0;
+    pd_branch_taken = 1'b0;
+    for (int unsigned p = 0; p < Halfwords; p++) begin
+      if (slot_kind[p] == SqCfiBranch && sq_hw_t'(p) <= pred.end_offset) begin
+        if (pd_branch_count != 2'd3) pd_branch_count = pd_branch_count + 2'd1;
+        pd_branch_taken = pred.taken && sq_hw_t'(p) == pred.end_offset;
+      end
+    end
+    pred_branch_count = 2'd0;
+    pred_branch_taken = 1'b0;
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      if (pred.slots[slot].valid && pred.slots[slot].kind == SqCfiBranch &&
+          pred.slots[slot].offset <= pred.end_offset) begin
+        pred_branch_count = pred_branch_count + 2'd1;
+        pred_branch_taken = pred.taken && pred.slots[slot].offset == pred.end_offset;
+      end
+    end
+    hist_mismatch = (pd_branch_count != pred_branch_count) ||
+        (pd_branch_taken != pred_branch_taken);
+  end
+
   // Redirect target: a taken end here is always direct
   sq_vaddr_t final_target;
 
@@ -411,11 +441,11 @@ module sq_predecode
   // Outputs
   always_comb begin
     pd_redirect_o = '0;
-    pd_redirect_o.valid = f2_leaves && !faulted && mismatch;
+    pd_redirect_o.valid = f2_leaves && !faulted && (mismatch || hist_mismatch);
     pd_redirect_o.ftq_idx = f2_block_i.ftq_idx;
     pd_redirect_o.taken = final_taken;
     pd_redirect_o.end_offset = final_slot;
-    pd_redirect_o.target = final_target;
+    pd_redirect_o.target = mismatch ? final_target : f2_block_i.next_pc;
   end
 
   always_comb begin
@@ -499,10 +529,6 @@ module sq_predecode
     pend_owner_q <= pend_owner_d;
     pend_next_idx_q <= pend_next_idx_d;
   end
-
-  // Fields not needed here
-  logic unused_inputs;
-  assign unused_inputs = ^{pred.slots};
 
   // Assertions
   a_pend_first_half :

@@ -23,6 +23,7 @@ module sq_ubtb
     output logic      [     LoBits-1:0] target_lo_o,
     output sq_carry_e                   target_carry_o,
     output sq_vaddr_t                   next_pc_o,
+    output logic      [  VaddrBits-1:1] fall_pc_o,
 
     // S2 training
     input logic                                       train_valid_i,
@@ -160,6 +161,7 @@ module sq_ubtb
   assign fall_pc = (pred_o.end_offset == LastHw) ? {packet_inc, PacketBits'(0)} :
       {packet, HwIdxBits'(pred_o.end_offset + 1'b1), 1'b0};
   assign next_pc_o = pred_o.taken ? {target_upper, hit_lo, 1'b0} : fall_pc;
+  assign fall_pc_o = fall_pc[VaddrBits-1:1];
 
   // Training: the entry that holds the tag, else a free entry, else round robin
   logic [Entries-1:0] train_match;

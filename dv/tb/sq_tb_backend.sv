@@ -203,6 +203,7 @@ module sq_tb_backend
     mispredicts_cond = 0;
     mispredicts_return = 0;
     mispredicts_indirect = 0;
+    sq_tb_pred_pkg::reset_expectations();
     pagemap.build(image, touched_pages, code_lines, memory, rng, knobs);
   endfunction
 
@@ -268,15 +269,31 @@ module sq_tb_backend
     if (last_index + 1 > stores_applied) stores_applied = last_index + 1;
   endfunction
 
+  // Trace position of the block's first instruction, for the predictor checkers; a trap stub
+  // takes the position of the instruction that follows it
+  function automatic void note_commit(int idx);
+    int position = expect_index;
+    bit empty = records.size() == 0 || records[0].idx != idx;
+    foreach (records[i]) begin
+      if (!records[i].stub) begin
+        position = records[i].trace_index;
+        break;
+      end
+    end
+    sq_tb_pred_pkg::block_committed(idx, position, empty);
+  endfunction
+
   function automatic void commit_block(int idx);
     if (knobs.verbose != 0) $display("SQ-TB cycle %0d: commit block %0d", cycle, idx);
     if (idx != head) sq_tb_error($sformatf("model commit order broken at %0d", idx));
+    note_commit(idx);
     while (records.size() > 0 && records[0].idx == idx) begin
       record_t record = records.pop_front();
       if (inject_floor > 0) inject_floor--;
       if (record.stub) continue;
       apply_stores_through(record.trace_index + record.count - 1);
       for (int t = record.trace_index; t < record.trace_index + record.count; t++) begin
+        sq_tb_pred_pkg::insn_committed(t, pc_start[idx]);
         ref_model.commit_insn(trace.insns[t].pc, trace.insns[t].insn, trace.insns[t].rvc,
                               trace.successor(t));
         gshare_model.commit_insn(trace.insns[t].pc, trace.insns[t].insn, trace.insns[t].rvc,
@@ -306,6 +323,7 @@ module sq_tb_backend
     must_advance = 1;
     youngest = k;
     redirects_sent++;
+    sq_tb_pred_pkg::redirect_sampled(expect_index);
     redirects_by_kind[int'(redirect.kind)]++;
     if (redirect.kind == SqRedirMispredict) begin
       penalty_armed = 1;
@@ -381,6 +399,7 @@ module sq_tb_backend
       bit taken = expected_pc != previous.pc + u64_t'(2 * previous.len_hw);
       if (previous.cls == SqUopBranch) mispredicts_cond++;
       count_target_mispredict(previous);
+      sq_tb_pred_pkg::cfi_mispredicted(previous.trace_index + previous.count - 1);
       decide(SqRedirMispredict, previous.idx, previous.offset, taken, expected_pc, rng.range(
              0, knobs.mispredict_delay));
     end else begin

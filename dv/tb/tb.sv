@@ -382,6 +382,7 @@ module tb;
       $display("MEASURE update drops [%s]: UPDATE_DROP %0d over %0d committed blocks",
                knobs.make_target, update_drops, u_backend.blocks_committed);
     end
+    sq_tb_pred_pkg::final_report(knobs.make_target, knobs.ctrl, u_backend.redirects_sent);
   endtask
 
   initial begin

@@ -45,7 +45,16 @@ module tb;
   logic ubtb_enable;
   logic btb_enable;
   logic bim_enable;
+  logic tage_enable;
+  logic ras_enable;
+  logic ind_enable;
   logic update_drop;
+  logic restore_valid;
+  logic restore_from_s2;
+  sq_hist_cp_t restore_hist;
+  sq_ras_cp_t restore_ras;
+  sq_hist_bits_t restore_bits;
+  sq_ras_act_t restore_act;
 
   sq_bpu #(
       .Cfg(Cfg)
@@ -67,10 +76,19 @@ module tb;
       .s2_idx_o           (s2_idx),
       .s2_pred_o          (s2_pred),
       .s2_meta_o          (s2_meta),
+      .restore_valid_i    (restore_valid),
+      .restore_from_s2_i  (restore_from_s2),
+      .restore_hist_i     (restore_hist),
+      .restore_ras_i      (restore_ras),
+      .restore_bits_i     (restore_bits),
+      .restore_act_i      (restore_act),
       .update_i           (update),
       .ubtb_enable_i      (ubtb_enable),
       .btb_enable_i       (btb_enable),
       .bim_enable_i       (bim_enable),
+      .tage_enable_i      (tage_enable),
+      .ras_enable_i       (ras_enable),
+      .ind_enable_i       (ind_enable),
       .update_drop_o      (update_drop)
   );
 
@@ -112,6 +130,16 @@ module tb;
     sq_bim_meta_t ref_bim;
     logic ubtb_hit;
     int unsigned fire_cycle;
+    bit fired;
+    longint unsigned serial;
+    path_t path;
+    ras_model_t ras;
+    sq_hist_cp_t hist_cp;
+    sq_ras_cp_t ras_cp;
+    sq_tage_meta_t tage_meta;
+    sq_ind_meta_t ind_meta;
+    bit tage_on;
+    bit ind_on;
   } block_t;
 
   block_t blocks[64];
@@ -131,11 +159,57 @@ module tb;
   sq_vaddr_t last_fire_pc;
   int unsigned first_fire_cycle;
   sq_redirect_t expected;
+  bit arrays_ok;
   logic expect_override;
   logic expect_s2_valid;
   bit trace;
 
   initial trace = $test$plusargs("trace");
+
+  // Speculative history and return stack along S0's path, with the restores of the BPU
+  longint unsigned fire_serial;
+  path_t path;
+  ras_model_t ras;
+  bit restore_due;
+  sq_ftq_idx_t restore_due_idx;
+  bit restore_due_s2;
+  sq_hist_bits_t restore_due_bits;
+  sq_ras_act_t restore_due_act;
+
+  // Scenario counters
+  int unsigned n_restores;
+  int unsigned n_restores_s2;
+  int unsigned n_restore_fires;
+  int unsigned n_ras_returns;
+  int unsigned n_ind_targets;
+  int unsigned n_tage_flips;
+  int unsigned n_hist_checks;
+
+  function automatic sq_hist_bits_t random_bits();
+    sq_hist_bits_t bits;
+    bits.count = 2'($urandom_range(2));
+    bits.bits  = 2'($urandom);
+    if (bits.count < 2) bits.bits[1] = 1'b0;
+    if (bits.count < 1) bits.bits[0] = 1'b0;
+    return bits;
+  endfunction
+
+  // FTQ stand-in: a back-end or pre-decode redirect restores one cycle later
+  always @(negedge clk) begin
+    restore_valid = restore_due && rst_n;
+    restore_from_s2 = restore_due_s2;
+    restore_hist = restore_due_s2 ? sq_hist_cp_t'({$urandom, $urandom}) :
+        blocks[restore_due_idx].hist_cp;
+    restore_ras = restore_due_s2 ? sq_ras_cp_t'({$urandom, $urandom}) :
+        blocks[restore_due_idx].ras_cp;
+    restore_bits = restore_due_bits;
+    restore_act = restore_due_act;
+  end
+
+  // Index of the block a given number of allocations back
+  function automatic sq_ftq_idx_t idx_back(input sq_ftq_idx_t idx, input int unsigned back);
+    return sq_ftq_idx_t'((int'(idx) + FtqEntries - int'(back)) % FtqEntries);
+  endfunction
 
   function automatic sq_vaddr_t fall_through(input sq_vaddr_t pc, input sq_hw_t end_offset);
     return packet_base(pc, FetchBytes) + 2 * (sq_vaddr_t'(end_offset) + 1);
@@ -143,27 +217,64 @@ module tb;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      check(!alloc_valid && !s2_valid, "BPU offers a block during reset");
+      check(!alloc_valid && !s2_valid && !redirect.valid, "BPU offers a block during reset");
       cycle = 0;
-      expect_pc = boot_pc;
       s1_busy = 1'b0;
       s2_busy = 1'b0;
       first_fire_cycle = 0;
+      path.bits.delete();
+      path.total = 0;
+      ras.ptr = 0;
+      ras.depth = 0;
+      restore_due = 1'b0;
+      restore_due_s2 = 1'b0;
+      foreach (blocks[i]) blocks[i].fired = 1'b0;
     end else begin
       cycle++;
+      // The boot PC is sampled in the first cycle after reset, and S0 offers nothing then
+      if (cycle == 1) begin
+        expect_pc = boot_pc;
+        check(!alloc_valid, "S0 offers a block in the first cycle after reset");
+      end
+
+      // Restore from the FTQ stand-in, due in this cycle
+      if (restore_valid) begin
+        path = blocks[restore_due_idx].path;
+        path_add(path, restore_bits);
+        ras_restore(ras, Cfg.RasEntries, ras_cp(blocks[restore_due_idx].ras), restore_act);
+        n_restores++;
+        if (restore_from_s2) n_restores_s2++;
+        if (alloc_valid && alloc_ready) n_restore_fires++;
+      end
+      restore_due = 1'b0;
+      restore_due_s2 = 1'b0;
       if (trace) begin
         $display("tb: cycle %0d fire %b pc %h pred %p next %h redirect %p s2 %b/%0d upd %b", cycle,
                  alloc_valid && alloc_ready, alloc_pc, alloc_pred, alloc_next_pc, redirect,
                  s2_valid, s2_idx, update.valid);
       end
 
-      // S0 offers a block in every cycle without a redirect
-      check(alloc_valid == !redirect.valid, "S0 valid differs from no-redirect");
+      // S0 offers a block in every cycle without a redirect, from the second cycle after reset
+      check(alloc_valid == (cycle > 1 && !redirect.valid), "S0 valid differs from no-redirect");
       if (alloc_valid) begin
         check(alloc_pc == expect_pc, $sformatf("S0 PC %h, expected %h", alloc_pc, expect_pc));
         check(!alloc_pred.taken ? alloc_next_pc == fall_through(alloc_pc, alloc_pred.end_offset
               ) : 1'b1, "S0 fall-through next PC");
+        if (alloc_pred.taken && ras_enable && ras.depth > 0 &&
+            (pred_act(alloc_pc, FetchBytes, alloc_pred).op inside {SqRasPop, SqRasPopPush})) begin
+          check(alloc_next_pc == {ras.entry[ras.ptr], 1'b0}, $sformatf(
+                "S0 return to %h, expected the stack's top %h", alloc_next_pc,
+                {ras.entry[ras.ptr], 1'b0}));
+          n_ras_returns++;
+        end
       end
+
+      // Arrays are read only for a block that moves to S1
+      check(dut.u_btb.req_valid_i == (alloc_valid && alloc_ready) &&
+            dut.u_bim.req_valid_i == (alloc_valid && alloc_ready) &&
+            dut.u_tage.req_valid_i == (alloc_valid && alloc_ready) &&
+            dut.u_ind.req_valid_i == (alloc_valid && alloc_ready),
+            "an array read without a block moving to S1");
 
       // Expected redirect: back end, then pre-decode, then the override of the S2 block
       expect_override = s2_busy &&
@@ -235,27 +346,91 @@ module tb;
         check(s2_meta.bim == blocks[s2_idx_shadow].ref_bim, $sformatf(
               "S2 bimodal metadata %p, expected %p", s2_meta.bim, blocks[s2_idx_shadow].ref_bim));
         check(s2_meta.ubtb.hit == blocks[s2_idx_shadow].ubtb_hit, "S2 micro-BTB hit metadata");
+        check(s2_meta.hist == hist_cp(blocks[s2_idx_shadow].path, Cfg), $sformatf(
+              "S2 history checkpoint %p, expected %p", s2_meta.hist,
+              hist_cp(blocks[s2_idx_shadow].path, Cfg)));
+        check(s2_meta.ras == ras_cp(blocks[s2_idx_shadow].ras), $sformatf(
+              "S2 return-stack checkpoint %p, expected %p", s2_meta.ras,
+              ras_cp(blocks[s2_idx_shadow].ras)));
+        if (blocks[s2_idx_shadow].tage_on) begin
+          check(s2_meta.tage == blocks[s2_idx_shadow].tage_meta, "S2 TAGE metadata");
+        end
+        if (blocks[s2_idx_shadow].ind_on) begin
+          check(s2_meta.ind == blocks[s2_idx_shadow].ind_meta, "S2 indirect metadata");
+        end
+        n_hist_checks++;
       end
 
       check(update_drop == (btb_drop_knob || bim_drop_knob), "update drop is not the OR of drops");
 
+      // Checkpoint before the S0 block, and the history that TAGE and the indirect tables see
+      if (alloc_valid && alloc_ready) begin
+        check(dut.u_tage.req_hist_i == hist_cp(path, Cfg) &&
+              dut.u_ind.req_hist_i == hist_cp(path, Cfg), $sformatf(
+              "S0 history %p, expected %p (cycle %0d, restore %b from S2 %b)",
+              dut.u_tage.req_hist_i, hist_cp(path, Cfg), cycle, restore_valid, restore_from_s2));
+      end
+
       // Record a fired block with the reference prediction of the arrays as read now
+      arrays_ok = !btb_busy_knob && !bim_busy_knob && !tage_busy_knob && !ind_busy_knob;
       if (alloc_valid && alloc_ready) begin
         blocks[ftq_idx].pc = alloc_pc;
         blocks[ftq_idx].s0_pred = alloc_pred;
         blocks[ftq_idx].s0_next = alloc_next_pc;
         blocks[ftq_idx].ubtb_hit = dut.ubtb_hit;
         blocks[ftq_idx].fire_cycle = cycle;
-        ref_predict(alloc_pc, FetchBytes,
-                    !btb_busy_knob && !bim_busy_knob && !btb_refuse_knob && btb_enable,
-                    !btb_busy_knob && !bim_busy_knob && !bim_refuse_knob && bim_enable,
+        blocks[ftq_idx].fired = 1'b1;
+        blocks[ftq_idx].serial = fire_serial++;
+        blocks[ftq_idx].path = path;
+        blocks[ftq_idx].ras = ras;
+        blocks[ftq_idx].hist_cp = hist_cp(path, Cfg);
+        blocks[ftq_idx].ras_cp = ras_cp(ras);
+        blocks[ftq_idx].tage_meta = tage_meta_of(alloc_pc, hist_cp(path, Cfg));
+        blocks[ftq_idx].ind_meta = ind_meta_of(alloc_pc, hist_cp(path, Cfg));
+        blocks[ftq_idx].tage_on = tage_enable && !tage_busy_knob;
+        blocks[ftq_idx].ind_on = ind_enable;
+        ref_predict(alloc_pc, FetchBytes, arrays_ok && !btb_refuse_knob && btb_enable,
+                    arrays_ok && !bim_refuse_knob && bim_enable, tage_enable, ind_enable,
+                    ras_enable && ras.depth > 0, {ras.entry[ras.ptr], 1'b0},
                     blocks[ftq_idx].ref_pred, blocks[ftq_idx].ref_next, blocks[ftq_idx].ref_hit,
                     blocks[ftq_idx].ref_way, blocks[ftq_idx].ref_bim);
+        if (blocks[ftq_idx].ref_pred.taken && blocks[ftq_idx].ref_hit &&
+            ind_target.exists(packet_base(alloc_pc, FetchBytes)) && ind_enable &&
+            blocks[ftq_idx].ref_next == ind_target[packet_base(alloc_pc, FetchBytes)])
+          n_ind_targets++;
+        if (tage_enable && tage_provided.exists(packet_base(alloc_pc, FetchBytes)) &&
+            blocks[ftq_idx].ref_hit) n_tage_flips++;
+        path_add(path, pred_bits(alloc_pred));
+        ras_act(ras, Cfg.RasEntries, pred_act(alloc_pc, FetchBytes, alloc_pred));
         if (fires == 0) first_fire_cycle = cycle;
         fires++;
         last_fired_idx = ftq_idx;
         last_fire_cycle = cycle;
         last_fire_pc = alloc_pc;
+      end
+
+      // An override rebuilds history and stack at once; other redirects one cycle later
+      if (redirect.valid && redirect.src == SqSrcOverride) begin
+        path = blocks[s2_idx_shadow].path;
+        path_add(path, pred_bits(blocks[s2_idx_shadow].ref_pred));
+        ras_restore(ras, Cfg.RasEntries, ras_cp(blocks[s2_idx_shadow].ras), pred_act(
+                    blocks[s2_idx_shadow].pc, FetchBytes, blocks[s2_idx_shadow].ref_pred));
+      end else if (redirect.valid) begin
+        check(blocks[redirect.ftq_idx].fired, "redirect names a squashed block");
+        restore_due = 1'b1;
+        restore_due_idx = redirect.ftq_idx;
+        restore_due_s2 = s2_busy && s2_idx_shadow == redirect.ftq_idx;
+        restore_due_bits = random_bits();
+        restore_due_act = '{op: sq_ras_op_e'($urandom_range(3)), push: {$urandom, 15'($urandom)}};
+      end
+
+      // Blocks younger than the named one are gone, and the stimulus must not name them again
+      if (redirect.valid) begin
+        foreach (blocks[i]) begin
+          if (blocks[i].fired && blocks[i].serial > blocks[redirect.ftq_idx].serial) begin
+            blocks[i].fired = 1'b0;
+          end
+        end
       end
 
       // Advance the shadow pipeline
@@ -281,12 +456,20 @@ module tb;
     quiet_inputs();
   endtask
 
+  // The boot PC is valid only in the first cycle after reset, so that a sample at any other
+  // edge shows up as a wrong S0 PC
   task automatic do_reset(input int unsigned cycles);
+    sq_vaddr_t boot_value;
+    boot_value = boot_pc;
     rst_n = 1'b0;
     quiet_inputs();
+    boot_pc = boot_value ^ 48'h0000_0040_0000;
     repeat (cycles) @(negedge clk);
     fires = 0;
     rst_n = 1'b1;
+    boot_pc = boot_value;
+    @(negedge clk);
+    boot_pc = boot_value ^ 48'h0000_0080_0000;
   endtask
 
   task automatic load_loop();
@@ -399,6 +582,14 @@ module tb;
     btb_table[base] = entry;
     bim_p[base] = 16'($urandom);
     bim_h[base] = 16'($urandom);
+    tage_provided.delete(base);
+    tage_taken.delete(base);
+    ind_target.delete(base);
+    if ($urandom_range(1)) begin
+      tage_provided[base] = 2'($urandom);
+      tage_taken[base] = 2'($urandom);
+    end
+    if ($urandom_range(1)) ind_target[base] = random_program_pc();
   endtask
 
   task automatic load_random_program(input int unsigned packets);
@@ -406,6 +597,9 @@ module tb;
     btb_table.delete();
     bim_p.delete();
     bim_h.delete();
+    tage_provided.delete();
+    tage_taken.delete();
+    ind_target.delete();
     program_pcs.delete();
     for (int i = 0; i < packets; i++) begin
       base = RandomBase - 48'h0000_0000_6000 + sq_vaddr_t'($urandom_range(3071)) * FetchBytes;
@@ -426,6 +620,7 @@ module tb;
     sq_ftq_idx_t idx_a;
     bit found;
     int unsigned ranking_case;
+    sq_ftq_idx_t pick_idx;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -435,18 +630,21 @@ module tb;
     ubtb_enable = 1'b1;
     btb_enable = 1'b1;
     bim_enable = 1'b1;
+    tage_enable = 1'b1;
+    ind_enable = 1'b1;
+    ras_enable = 1'b0;
     {btb_busy_knob, bim_busy_knob, btb_refuse_knob, bim_refuse_knob} = '0;
-    {btb_drop_knob, bim_drop_knob} = '0;
+    {btb_drop_knob, bim_drop_knob, tage_busy_knob, ind_busy_knob} = '0;
     fires = 0;
     overrides = 0;
     quiet_inputs();
     load_loop();
 
-    // Boot: the block at the boot PC is offered in the first cycle after reset
+    // Boot: the boot PC is taken in the first cycle after reset and offered in the second
     do_reset(4);
     @(posedge clk);
     #1;
-    check(fires == 1 && first_fire_cycle == 1, "boot block not allocated in the first cycle");
+    check(fires == 1 && first_fire_cycle == 2, "boot block not allocated in the second cycle");
 
     // Loop from the micro-BTB: after one pass, one block per cycle with no redirect
     repeat (30) tick();
@@ -506,7 +704,7 @@ module tb;
             be_valid = 1'b1;
             be_redirect = '{
                 kind: SqRedirMispredict,
-                ftq_idx: s2_idx_shadow - 1'b1,
+                ftq_idx: idx_back(s2_idx_shadow, 1),
                 offset: 5'sd3,
                 taken: 1'b1,
                 target: PcA
@@ -531,7 +729,7 @@ module tb;
           2: begin
             pd_redirect = '{
                 valid: 1'b1,
-                ftq_idx: s2_idx_shadow - 1'b1,
+                ftq_idx: idx_back(s2_idx_shadow, 1),
                 taken: 1'b0,
                 end_offset: sq_hw_t'(Halfwords - 1),
                 target: PcA
@@ -541,7 +739,7 @@ module tb;
             be_valid = 1'b1;
             be_redirect = '{
                 kind: SqRedirReplay,
-                ftq_idx: s2_idx_shadow - 1'b1,
+                ftq_idx: idx_back(s2_idx_shadow, 1),
                 offset: -5'sd1,
                 taken: 1'b0,
                 target: PcA
@@ -608,6 +806,33 @@ module tb;
     check(overrides == start_overrides, "stale micro-BTB entry still overridden");
     $display("tb: stale entry phase done");
 
+    // Calls and returns: a function called from a loop returns through the stack in S0
+    begin
+      sq_btb_entry_t entry;
+      sq_vaddr_t pc_call;
+      sq_vaddr_t pc_func;
+      pc_call = 48'h0000_8000_5000;
+      pc_func = 48'h0000_8000_6000;
+      entry = '0;
+      entry.slots[0] = make_slot(pc_call, 1, SqCfiCall, pc_func);
+      entry.slots[1] = make_slot(pc_call, 3, SqCfiJump, pc_call);
+      btb_table[pc_call] = entry;
+      entry = '0;
+      entry.slots[0] = make_slot(pc_func, 0, SqCfiRet, 48'h0000_8000_7000);
+      btb_table[pc_func] = entry;
+      ras_enable = 1'b1;
+      restart_at(pc_call);
+      repeat (40) tick();
+      start_overrides = overrides;
+      start_fires = n_ras_returns;
+      repeat (40) tick();
+      check(overrides == start_overrides, $sformatf(
+            "call and return loop overridden %0d times with the stack", overrides - start_overrides));
+      check(n_ras_returns - start_fires >= 10, "S0 did not take returns from the stack");
+      check(last_fire_pc != 48'h0000_8000_7000, "return went to the BTB's target");
+    end
+    $display("tb: return stack phase done");
+
     // FTQ full now and then: S0 waits, S1 and S2 drain
     for (int i = 0; i < 120; i++) begin
       tick();
@@ -642,9 +867,7 @@ module tb;
       tick();
       if (i == 3000) begin
         boot_pc = random_program_pc();
-        rst_n   = 1'b0;
-        repeat (2) tick();
-        rst_n = 1'b1;
+        do_reset(2);
         continue;
       end
       alloc_ready = $urandom_range(9) < 8;
@@ -655,34 +878,31 @@ module tb;
       btb_drop_knob = $urandom_range(15) == 0;
       bim_drop_knob = $urandom_range(15) == 0;
       ubtb_enable = (i % 1500) >= 40;
+      tage_enable = (i % 1300) >= 100;
+      ind_enable = (i % 1100) >= 100;
+      ras_enable = (i % 1700) >= 100;
+      tage_busy_knob = (i % 1000) >= 700 && (i % 1000) < 720;
+      ind_busy_knob = (i % 1000) >= 800 && (i % 1000) < 815;
       if ($urandom_range(29) == 0) begin
         load_random_packet(packet_base(random_program_pc(), FetchBytes));
       end
-      if ($urandom_range(19) == 0) begin
+      pick_idx = idx_back(last_fired_idx, $urandom_range(3));
+      if ($urandom_range(19) == 0 && blocks[pick_idx].fired) begin
         be_valid = 1'b1;
         be_redirect = '{
             kind: sq_redir_kind_e'($urandom_range(3)),
-            ftq_idx: last_fired_idx - sq_ftq_idx_t'($urandom_range(3)),
+            ftq_idx: pick_idx,
             offset: sq_offset_t'($urandom_range(Halfwords) - 1),
             taken: 1'($urandom),
             target: random_program_pc()
         };
       end
-      if ($urandom_range(14) == 0) begin
+      pick_idx = (s2_busy && $urandom_range(1)) ? s2_idx_shadow :
+          idx_back(last_fired_idx, $urandom_range(2, 4));
+      if ($urandom_range(14) == 0 && blocks[pick_idx].fired) begin
         pd_redirect = '{
             valid: 1'b1,
-            ftq_idx:
-            (
-            s2_busy && $urandom_range(1)
-            ) ?
-            s2_idx_shadow
-            :
-            last_fired_idx
-            -
-            sq_ftq_idx_t
-            '(
-            $urandom_range(2, 4)
-            ),
+            ftq_idx: pick_idx,
             taken: 1'($urandom),
             end_offset: sq_hw_t'($urandom_range(Halfwords - 1)),
             target: random_program_pc()
@@ -693,10 +913,19 @@ module tb;
       end
     end
     {btb_busy_knob, bim_busy_knob, btb_refuse_knob, bim_refuse_knob} = '0;
-    {btb_drop_knob, bim_drop_knob} = '0;
+    {btb_drop_knob, bim_drop_knob, tage_busy_knob, ind_busy_knob} = '0;
     repeat (5) tick();
-    check(btb_updates > 0 && bim_updates > 0, "updates never reached the arrays");
+    check(btb_updates > 0 && bim_updates > 0 && tage_updates > 0 && ind_updates > 0,
+          "updates never reached the arrays");
     check(overrides > 100, $sformatf("random phase raised only %0d overrides", overrides));
+    $display("tb: %0d restores (%0d from S2, %0d with an S0 block), %0d returns from the stack",
+             n_restores, n_restores_s2, n_restore_fires, n_ras_returns);
+    $display("tb: %0d indirect targets, %0d blocks with TAGE directions, %0d checkpoints checked",
+             n_ind_targets, n_tage_flips, n_hist_checks);
+    check(n_restores > 200 && n_restores_s2 > 5 && n_restore_fires > 100,
+          "too few restores from the FTQ");
+    check(n_ras_returns > 50 && n_ind_targets > 20 && n_tage_flips > 200,
+          "too few returns, indirect targets or TAGE directions");
 
     $display("tb: %0d blocks, %0d overrides, %0d checks", fires, overrides, checks);
     $display("%0d passed, %0d failed", checks - errors, errors);

@@ -45,6 +45,12 @@ module tb;
   sq_vaddr_t pc_rd_start;
   sq_vaddr_t pc_rd_next;
   sq_ftq_idx_t head;
+  logic restore_valid;
+  logic restore_from_s2;
+  sq_hist_cp_t restore_hist;
+  sq_ras_cp_t restore_ras;
+  sq_hist_bits_t restore_bits;
+  sq_ras_act_t restore_act;
 
   sq_ftq #(
       .Cfg(Cfg)
@@ -68,6 +74,12 @@ module tb;
       .fetch_valid_o     (fetch_valid),
       .fetch_block_o     (fetch_block),
       .fetch_ready_i     (fetch_ready),
+      .restore_valid_o   (restore_valid),
+      .restore_from_s2_o (restore_from_s2),
+      .restore_hist_o    (restore_hist),
+      .restore_ras_o     (restore_ras),
+      .restore_bits_o    (restore_bits),
+      .restore_act_o     (restore_act),
       .commit_valid_i    (commit_valid),
       .commit_idx_i      (commit_idx),
       .update_o          (update),
@@ -121,6 +133,21 @@ module tb;
   bit probe_valid;
   int unsigned probe_serial;
 
+  // Handshakes open one cycle after reset
+  bit model_live;
+
+  // Checkpoint restore due in this cycle, from a back-end or pre-decode redirect at the last edge
+  typedef struct {
+    bit valid;
+    bit from_s2;
+    bit check_meta;
+    sq_pred_meta_t meta;
+    sq_hist_bits_t bits;
+    sq_ras_act_t act;
+  } restore_t;
+
+  restore_t expect_restore;
+
   // Scenario counters
   int n_bypass;
   int n_full;
@@ -139,6 +166,11 @@ module tb;
   int n_fetch_s0_next;
   int n_squashed;
   int n_commits;
+  int n_restores;
+  int n_restore_meta;
+  int n_restore_bits;
+  int n_restore_push;
+  int n_restore_s2;
 
   function automatic int start_hw(sq_vaddr_t pc);
     return int'(pc[HwIdxBits:1]);
@@ -192,6 +224,40 @@ module tb;
       summary.cfi[1].offset = swap;
     end
     return summary;
+  endfunction
+
+  function automatic sq_pred_meta_t random_meta();
+    logic [$bits(sq_pred_meta_t)+31:0] bits;
+    for (int i = 0; i < $bits(sq_pred_meta_t) / 32 + 1; i++) bits[32*i+:32] = $urandom();
+    return sq_pred_meta_t'(bits);
+  endfunction
+
+  // Corrected history bits and return-stack action of a redirected block, from the summary that
+  // the FTQ held when the redirect came and the block's corrected end
+  function automatic restore_t corrected(input entry_t summary_from, input sq_pred_t pred,
+                                         input bit empty);
+    restore_t result;
+    result = '{default: 0};
+    result.valid = 1'b1;
+    if (!summary_from.pd_valid || empty) return result;
+    for (int i = 0; i < 2; i++) begin
+      sq_pd_cfi_t cfi;
+      cfi = summary_from.pd.cfi[i];
+      if (!cfi.valid || cfi.offset > pred.end_offset) continue;
+      if (cfi.kind == SqCfiBranch) begin
+        result.bits.bits[result.bits.count] = pred.taken && cfi.offset == pred.end_offset;
+        result.bits.count++;
+      end
+      if (pred.taken && cfi.offset == pred.end_offset) begin
+        result.act.op = sq_ras_op(cfi.kind);
+      end
+    end
+    if (result.act.op != SqRasNone) begin
+      sq_vaddr_t push_pc;
+      push_pc = packet_base(summary_from.start_pc) + sq_vaddr_t'(2 * (int'(pred.end_offset) + 1));
+      result.act.push = push_pc[VaddrBits-1:1];
+    end
+    return result;
   endfunction
 
   function automatic sq_vaddr_t fall_through(sq_vaddr_t pc, sq_pred_t pred);
@@ -385,7 +451,7 @@ module tb;
           s2_valid = 1'b1;
           s2_idx = live[pos].idx;
           s2_pred = ($urandom_range(3) == 0) ? random_pred(live[pos].start_pc) : live[pos].pred;
-          s2_meta = sq_pred_meta_t'($urandom());
+          s2_meta = random_meta();
           if (!stim.redirect_valid && !no_redirects && $urandom_range(99) < 7) begin
             stim.redirect_valid = 1'b1;
             stim.src = SqSrcOverride;
@@ -468,7 +534,9 @@ module tb;
     if (head !== (live.size() > 0 ? live[0].idx : model_bpu))
       fail($sformatf("head %0d wrong", head));
     if (live.size() == Entries && alloc_ready !== 1'b0) fail("ready while every entry is live");
-    if (live.size() + pending.size() < Entries && alloc_ready !== 1'b1)
+    if (!model_live && (alloc_ready !== 1'b0 || fetch_valid !== 1'b0))
+      fail("a handshake is open in the first cycle after reset");
+    if (model_live && live.size() + pending.size() < Entries && alloc_ready !== 1'b1)
       fail($sformatf("not ready with %0d live and %0d pending", live.size(), pending.size()));
     if (alloc_valid && !alloc_ready) n_full++;
 
@@ -478,7 +546,7 @@ module tb;
     // Fetch order and content
     fetched = fetched_count();
     bypass = fetched == live.size();
-    expect_fetch = !bypass || (alloc_valid && alloc_ready);
+    expect_fetch = model_live && (!bypass || (alloc_valid && alloc_ready));
     if (fetch_valid !== expect_fetch)
       fail($sformatf("fetch_valid %b, expected %b", fetch_valid, expect_fetch));
     if (expect_fetch) begin
@@ -515,6 +583,30 @@ module tb;
           n_r4++;
         end
       end
+    end
+
+    // Checkpoint restore of the redirect at the last edge
+    if (restore_valid !== expect_restore.valid) begin
+      fail($sformatf("restore valid %b, expected %b", restore_valid, expect_restore.valid));
+    end else if (expect_restore.valid) begin
+      n_restores++;
+      if (restore_from_s2 !== expect_restore.from_s2) fail("restore does not name S2 as it should");
+      if (expect_restore.from_s2) n_restore_s2++;
+      if (expect_restore.check_meta) begin
+        n_restore_meta++;
+        if (restore_hist !== expect_restore.meta.hist || restore_ras !== expect_restore.meta.ras)
+          fail($sformatf("restored checkpoint %p %p, expected %p %p", restore_hist, restore_ras,
+                         expect_restore.meta.hist, expect_restore.meta.ras));
+      end
+      if (restore_bits !== expect_restore.bits) begin
+        fail($sformatf("restore bits %p, expected %p", restore_bits, expect_restore.bits));
+      end
+      if (restore_act.op !== expect_restore.act.op ||
+          (expect_restore.act.op != SqRasNone && restore_act.push !== expect_restore.act.push)) begin
+        fail($sformatf("restore action %p, expected %p", restore_act, expect_restore.act));
+      end
+      if (expect_restore.bits.count != 0) n_restore_bits++;
+      if (expect_restore.act.op != SqRasNone) n_restore_push++;
     end
 
     // Commit updates in order
@@ -562,6 +654,14 @@ module tb;
   task automatic step_model(input bit alloc_fire, input bit fetch_fire, input bit bypass);
     int pos;
     int unsigned new_serial;
+    entry_t redirected;
+    bit redirect_s2;
+
+    expect_restore = '{default: 0};
+    if (stim.redirect_valid) begin
+      redirected = live[live_pos(stim.redirect_serial)];
+      redirect_s2 = stim.s2_write && s2_serial == stim.redirect_serial;
+    end
 
     if (stim.s2_write) begin
       pos = live_pos(s2_serial);
@@ -623,12 +723,16 @@ module tb;
         SqSrcBackend: begin
           n_kind[stim.kind]++;
           apply_backend(live[pos], stim.kind, stim.offset, stim.taken, stim.target);
+          expect_restore = corrected(redirected, live[pos].pred,
+                                     (stim.kind == SqRedirReplay || stim.kind == SqRedirTrap) &&
+                                     stim.offset <= start_hw(redirected.start_pc));
         end
         SqSrcPredecode: begin
           n_predecode++;
           live[pos].pred.taken = stim.taken;
           live[pos].pred.end_offset = sq_hw_t'(stim.offset);
           live[pos].mispredict = 1'b1;
+          expect_restore = corrected(redirected, live[pos].pred, 1'b0);
         end
         default: begin
           n_override++;
@@ -639,6 +743,11 @@ module tb;
           live[pos].f2_done = 1'b0;
         end
       endcase
+      if (expect_restore.valid) begin
+        expect_restore.from_s2 = redirect_s2;
+        expect_restore.check_meta = !redirect_s2 && redirected.s2_done;
+        expect_restore.meta = live[pos].meta;
+      end
       n_squashed += live.size() - pos - 1;
       while (live.size() > pos + 1) void'(live.pop_back());
       model_bpu = sq_ftq_next(live[pos].idx, Entries);
@@ -663,6 +772,7 @@ module tb;
 
     probe_valid  = stim.probe_valid;
     probe_serial = stim.probe_serial;
+    model_live = 1'b1;
   endtask
 
   task automatic model_reset(input sq_vaddr_t boot_pc);
@@ -673,6 +783,8 @@ module tb;
     s1_valid = 1'b0;
     s2_stage_valid = 1'b0;
     probe_valid = 1'b0;
+    model_live = 1'b0;
+    expect_restore = '{default: 0};
   endtask
 
   // One cycle: drive after the falling edge, check, then step over the rising edge
@@ -703,13 +815,31 @@ module tb;
       alloc_valid = 1'b1;
       fetch_ready = 1'b1;
       #1;
-      if (alloc_ready !== 1'b0 || fetch_valid !== 1'b0 || update.valid !== 1'b0)
+      if (alloc_ready !== 1'b0 || fetch_valid !== 1'b0 || update.valid !== 1'b0 ||
+          restore_valid !== 1'b0)
         fail("transfer offered in reset");
     end
     model_reset(boot_pc);
     @(negedge clk);
     rst_n = 1'b1;
-    // Access in the first cycle after reset: block 0 bypasses into fetch
+    // Access in the first cycle after reset: the handshakes are still closed
+    drive();
+    alloc_valid = 1'b1;
+    fetch_ready = 1'b1;
+    #1;
+    if (alloc_ready !== 1'b0 || fetch_valid !== 1'b0)
+      fail("allocation or fetch open in the first cycle after reset");
+    begin
+      bit alloc_fire;
+      bit fetch_fire;
+      bit bypass;
+      check(alloc_fire, fetch_fire, bypass);
+      @(posedge clk);
+      step_model(alloc_fire, fetch_fire, bypass);
+      cycle++;
+    end
+    // Second cycle: block 0 is allocated and bypasses into fetch
+    @(negedge clk);
     begin
       int saved_alloc;
       saved_alloc = p_alloc;
@@ -721,7 +851,7 @@ module tb;
     #1;
     if (alloc_ready !== 1'b1 || alloc_idx !== '0 || fetch_valid !== 1'b1 ||
         fetch_block.start_pc !== s0_pc || fetch_block.ftq_idx !== '0)
-      fail("first cycle after reset does not allocate and bypass entry 0");
+      fail("second cycle after reset does not allocate and bypass entry 0");
     begin
       bit alloc_fire;
       bit fetch_fire;
@@ -820,6 +950,11 @@ module tb;
     require("squashed entries", n_squashed, 100);
     require("commits", n_commits, 1000);
     require("resets", n_resets, 3);
+    require("restores", n_restores, 100);
+    require("restores with a checked checkpoint", n_restore_meta, 50);
+    require("restores with history bits", n_restore_bits, 20);
+    require("restores with a return-stack action", n_restore_push, 10);
+    require("restores from S2", n_restore_s2, 1);
     if (errors == 0) $display("PASS: FTQ unit test, %0d cycles", cycle);
     else $error("FAIL: %0d errors", errors);
     $finish;

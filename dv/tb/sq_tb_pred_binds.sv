@@ -1,0 +1,53 @@
+// Predictor checkers bound into the design
+bind sq_hist sq_tb_hist_check #(
+    .Cfg(Cfg)
+) u_hist_check (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .cur_o         (cur_o),
+    .restore_i     (restore_i),
+    .restore_cp_i  (restore_cp_i),
+    .restore_bits_i(restore_bits_i)
+);
+
+bind sq_ftq sq_tb_hist_commit_check #(
+    .Cfg(Cfg)
+) u_hist_commit_check (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .alloc_valid_i (alloc_valid_i),
+    .alloc_pc_i    (alloc_pc_i),
+    .alloc_ready_o (alloc_ready_o),
+    .alloc_idx_o   (alloc_idx_o),
+    .commit_valid_i(commit_valid_i),
+    .commit_idx_i  (commit_idx_i),
+    .update_o      (update_o)
+);
+
+bind sq_tage sq_tb_pred_quiet_check #(
+    .Limit(Cfg.TageRows)
+) u_quiet_check (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .enable_i    (enable_i),
+    .busy_o      (busy_o),
+    .resp_valid_o(resp_valid_o)
+);
+
+bind sq_ind sq_tb_pred_quiet_check #(
+    .Limit(Cfg.IndirectEntries)
+) u_quiet_check (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .enable_i    (enable_i),
+    .busy_o      (busy_o),
+    .resp_valid_o(resp_valid_o)
+);
+
+bind sq_pred_updq sq_tb_updq_count u_count (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(push_valid_i),
+    .push_drop_o (push_drop_o),
+    .sweep_o     (sweep_o)
+);
