@@ -3,7 +3,8 @@ Design review
 
 The architecture plan was reviewed before any RTL was written, by reviewers who had no part in it
 and who worked concrete cases through it. A second review of the plan against the requirements
-followed. Each row below is a case that held against the plan, the fix that the design carries,
+followed, and the plan of TAGE, the history, the return stack and the indirect predictor had a
+review of its own before those units were written. Each row below is a case that held against the plan, the fix that the design carries,
 and the test or run that covers it. Unit tests are rows of ``dv/unit/tests.list`` and top-level
 tests rows of ``dv/tests/list``, all run by ``make test``.
 
@@ -134,8 +135,8 @@ Corner cases of the requirements
        they must count ``redirects_meet_refill``, the cycles of the cover point
        ``c_redirects_meet_refill`` (9 and 1 today)
    * - return-stack overflow in deep recursion, then a mispredict
-     - not built yet (return stack, counter ``ras_overflow_mispredict``); ``recurse`` runs the
-       program today
+     - ``recurse``, ``recurse_small``, ``deeprec``, ``deeprec_small``, which must count
+       ``ras_overflow_mispredict``; the return-stack checker compares the stack after every repair
    * - an update colliding with a prediction read in the same SRAM bank
      - BTB and bimodal unit tests (R8); ``sort``, ``sort_small``, ``backpressure`` and
        ``backpressure_small``, which must count ``update_meets_read``
@@ -195,3 +196,79 @@ Second review
        waits for that unit.
      - redirect penalty in every top-level run: median 6 and maximum 7 cycles on ``penalty`` and
        ``penalty_small``
+
+Review of the predictor plan
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 7 30 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R15
+     - In a one-block loop S0 reads the same bank every cycle, so a queued update only gets in by
+       taking the bank after its wait. The prediction of that cycle then sees a BTB or bimodal
+       miss, S2 overrides to fall-through, the back end mispredicts, and the commit queues the
+       next update, so the loop mispredicts every few cycles for as long as it runs.
+     - high
+     - An aged update holds S0 for one cycle, in which no prediction read is made, so no
+       prediction ever sees a partial read.
+     - ONELOOP_ROW; update-queue, TAGE and indirect unit tests; ``update_meets_read`` counts the
+       held cycles
+   * - R16
+     - Several iterations of a block that missed the BTB commit before the first write lands, and
+       each picks a victim way, so one set holds the block twice.
+     - medium
+     - None yet; listed in the known issues.
+     - none
+   * - R17
+     - A TAGE or indirect table whose bank an update took looks free at allocation, and the
+       allocation overwrites the trained entry that would have been the provider.
+     - medium
+     - Removed with R15: no prediction read is refused. A table that made no read has no provider
+       and no free entry in the metadata.
+     - TAGE and indirect unit tests
+   * - R18
+     - The history buffer is not cleared at reset, so after a reset in mid-traffic the folds
+       differ from the specification's function of the history.
+     - medium
+     - Reset clears the buffer, the pointer and the folds.
+     - history checker in every top-level run, ``reset``, ``reset_small``, ``reset_deep``,
+       ``reset_deep_small``
+   * - R19
+     - A call patched into a tail call keeps its BTB kind: pre-decode finds the right target and
+       raises nothing, and the return stack keeps a wrong push.
+     - medium
+     - Pre-decode also redirects when the return-stack action of the taken end differs from the
+       predicted kind's, and only history and return stack are restored.
+     - return-stack checker in every top-level run; ``smc``, ``uop_falsehit``
+   * - R20
+     - The useful-bit aging clear races a queued read-modify-write of the same row and erases a
+       fresh allocation.
+     - medium
+     - The aging clear goes through each table's update queue as a row entry, so the same-row
+       order holds.
+     - TAGE unit test (the walk covers every row once, under commit traffic)
+   * - R21
+     - A back-end redirect names a micro-op that an earlier redirect squashed, and the FTQ
+       restores from a checkpoint that was not written.
+     - medium
+     - The interface states that the back end never names a squashed micro-op.
+     - back-end model (resolves only live micro-ops)
+   * - R22
+     - The history, return-stack and checkpoint flops come to 1,537 bits in the small build
+       against the plan's line of 1.5 Kbit.
+     - medium
+     - Kept: the line is the plan's, and the small build's total stays under 24 Kbit.
+     - ``make synth`` flop count
+   * - R23
+     - The update-queue throughput sentence does not hold: one row retires at most one update
+       per three cycles, and a one-block loop drops redundant updates.
+     - note
+     - The specification gives the access arithmetic instead, and drops are reported, not
+       bounded, except for the bank loop.
+     - ``bankloop``, ``bankloop_small`` (no bimodal drop); drops reported in every run

@@ -88,6 +88,7 @@ module sq_tb_backend
   bit scheduled;
   longint unsigned scheduled_cycle;
   sq_be_redirect_t scheduled_redirect;
+  bit scheduled_return;
   bit scheduled_sfence;
   bit fence_pending;
   bit context_pending;
@@ -214,12 +215,22 @@ module sq_tb_backend
     return ctrl;
   endfunction
 
-  // Return and indirect mispredicts by the kind of the redirected trace instruction
-  function automatic void count_target_mispredict(record_t record);
+  // CFI kind of the trace instruction that ends a record
+  function automatic sq_cfi_e record_kind(record_t record);
     int t = record.trace_index + record.count - 1;
     int unsigned insn = trace.insns[t].rvc ? (trace.insns[t].insn & 'hffff) : trace.insns[t].insn;
-    sq_cfi_e kind = sq_ref_pkg::sq_ref_cfi_kind(insn, trace.insns[t].rvc);
-    if (kind == SqCfiRet || kind == SqCfiRetCall) mispredicts_return++;
+    return sq_ref_pkg::sq_ref_cfi_kind(insn, trace.insns[t].rvc);
+  endfunction
+
+  function automatic bit record_returns(record_t record);
+    sq_cfi_e kind = record_kind(record);
+    return kind == SqCfiRet || kind == SqCfiRetCall;
+  endfunction
+
+  // Return and indirect mispredicts by the kind of the redirected trace instruction
+  function automatic void count_target_mispredict(record_t record);
+    sq_cfi_e kind = record_kind(record);
+    if (record_returns(record)) mispredicts_return++;
     if (kind == SqCfiInd || kind == SqCfiIndCall) mispredicts_indirect++;
   endfunction
 
@@ -234,6 +245,7 @@ module sq_tb_backend
     scheduled_redirect.offset = OffsetBits'(offset);
     scheduled_redirect.taken = taken;
     scheduled_redirect.target = sq_vaddr_t'(target);
+    scheduled_return = 0;
     youngest = idx;
     inbound.delete();
 
@@ -325,6 +337,9 @@ module sq_tb_backend
     redirects_sent++;
     sq_tb_pred_pkg::redirect_sampled(expect_index);
     redirects_by_kind[int'(redirect.kind)]++;
+    if (redirect.kind == SqRedirMispredict && scheduled_return) begin
+      sq_tb_cover_pkg::sq_tb_cover_return_mispredict();
+    end
     if (redirect.kind == SqRedirMispredict) begin
       penalty_armed = 1;
       penalty_clean = 1;
@@ -402,6 +417,7 @@ module sq_tb_backend
       sq_tb_pred_pkg::cfi_mispredicted(previous.trace_index + previous.count - 1);
       decide(SqRedirMispredict, previous.idx, previous.offset, taken, expected_pc, rng.range(
              0, knobs.mispredict_delay));
+      scheduled_return = record_returns(previous);
     end else begin
       if (!sq_tb_serializes(previous.cls)) begin
         sq_tb_error($sformatf(

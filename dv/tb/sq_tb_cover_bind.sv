@@ -48,3 +48,16 @@ bind sq_uopc sq_tb_cover_uopc #(
     .evict_valid_i (evict_valid_i),
     .evict_set_i   (evict_set_i)
 );
+
+bind sq_ras sq_tb_cover_ras #(
+    .Cfg(Cfg)
+) u_cover_ras (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .cur_i        (cur_o),
+    .s0_fire_i    (s0_fire_i),
+    .s0_act_i     (s0_act_i),
+    .restore_i    (restore_i),
+    .restore_cp_i (restore_cp_i),
+    .restore_act_i(restore_act_i)
+);

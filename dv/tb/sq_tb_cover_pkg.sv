@@ -3,8 +3,7 @@ package sq_tb_cover_pkg;
   import sq_tb_pkg::*;
 
   // CoverFenceIUopCache is watched only when the design holds the micro-op cache, whose monitor
-  // binds to it, and CoverRasOverflowMispredict waits for the return stack. A test that names a
-  // point that nothing watches fails.
+  // binds to it. A test that names a point that nothing watches fails.
   typedef enum int unsigned {
     CoverStraddleItlbMiss,
     CoverStraddleFault,
@@ -20,6 +19,11 @@ package sq_tb_cover_pkg;
 
   // Blocks that left F1 translated by an ITLB refill, by FTQ index
   bit block_after_tlb_miss[longint unsigned];
+
+  // Return-stack overflows not yet followed by a return mispredict
+  bit ras_overflow_pending;
+  time ras_overflow_first;
+  time ras_overflow_counted;
 
   function automatic string sq_tb_cover_name(sq_tb_cover_e point);
     case (point)
@@ -39,6 +43,29 @@ package sq_tb_cover_pkg;
 
   function automatic void sq_tb_cover_hit(sq_tb_cover_e point);
     cover_hits[point]++;
+  endfunction
+
+  // An overflow and a redirect in the same time step are ordered by time alone, so the count does
+  // not depend on which monitor runs first. An overflow never pairs with a redirect of its own
+  // time step.
+  function automatic void sq_tb_cover_ras_clear();
+    ras_overflow_pending = 1'b0;
+    ras_overflow_first   = 0;
+    ras_overflow_counted = 0;
+  endfunction
+
+  function automatic void sq_tb_cover_ras_overflow();
+    if (ras_overflow_pending || $time <= ras_overflow_counted) return;
+    ras_overflow_pending = 1'b1;
+    ras_overflow_first   = $time;
+  endfunction
+
+  // Back-end mispredict of a return, in the cycle the front end takes it
+  function automatic void sq_tb_cover_return_mispredict();
+    if (!ras_overflow_pending || ras_overflow_first >= $time) return;
+    cover_hits[CoverRasOverflowMispredict]++;
+    ras_overflow_pending = 1'b0;
+    ras_overflow_counted = $time;
   endfunction
 
   // Names of the +cover=NAME[,NAME...] knob
