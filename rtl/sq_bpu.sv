@@ -720,4 +720,19 @@ module sq_bpu
   assert property (@(posedge clk_i) disable iff (!rst_ni) ubtb_train |-> s2_valid_q)
   else $error("sq_bpu: micro-BTB training without an S2 block");
 
+  // The history bits take every predicted conditional slot, so no slot may lie behind the end
+  for (genvar s = 0; s < 2; s++) begin : g_slot_check
+    a_s0_slot_in_block :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        alloc_valid_o && alloc_pred_o.slots[s].valid |->
+        alloc_pred_o.slots[s].offset <= alloc_pred_o.end_offset)
+    else $error("sq_bpu: S0 slot %0d behind the block end", s);
+
+    a_s2_slot_in_block :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        s2_valid_q && s2_pred_q.slots[s].valid |->
+        s2_pred_q.slots[s].offset <= s2_pred_q.end_offset)
+    else $error("sq_bpu: S2 slot %0d behind the block end", s);
+  end
+
 endmodule

@@ -14,19 +14,23 @@ module sq_tb_hist_commit_check
     input sq_ftq_idx_t     alloc_idx_o,
     input logic            commit_valid_i,
     input sq_ftq_idx_t     commit_idx_i,
+    input sq_redirect_t    redirect_i,
     input sq_pred_update_t update_o
 );
 
   localparam int unsigned Indices = 1 << FtqIdxBits;
+  localparam int unsigned PacketBits = $clog2(Cfg.FetchBytes);
 
   typedef struct {
     int idx;
     sq_vaddr_t start;
+    bit emptied;
   } design_commit_t;
 
   // Start PCs as allocated, and the design's commits in order; the back-end model hands over the
   // same commits with their trace positions
   sq_vaddr_t start_pc[Indices];
+  bit emptied[Indices];
   design_commit_t design_commits[$];
   bit armed = 0;
 
@@ -42,15 +46,25 @@ module sq_tb_hist_commit_check
     return text;
   endfunction
 
+  // A Replay or Trap at or before the start halfword leaves the block empty
+  function automatic bit empties(sq_redirect_t redirect);
+    logic signed [OffsetBits:0] start;
+    if (!redirect.valid || redirect.src != SqSrcBackend) return 0;
+    if (redirect.kind != SqRedirReplay && redirect.kind != SqRedirTrap) return 0;
+    start = (OffsetBits + 1)'(start_pc[redirect.ftq_idx][PacketBits-1:1]);
+    return redirect.offset <= start;
+  endfunction
+
   // Blocks before the one that matches the update's PC sent no update. A block that the model
   // saw empty (the first half of an edge instruction, say) may still send one, and its history is
-  // that before the next committed instruction.
+  // that before the next committed instruction. A block that a Replay or Trap emptied sends none
+  // and is passed over, since a Replay refetches from the same PC.
   function automatic void check_update(sq_pred_update_t update);
     sq_tb_pred_pkg::sq_tb_commit_t block;
     sq_hist_cp_t expected;
     int match = -1;
     foreach (design_commits[i]) begin
-      if (design_commits[i].start == update.pc) begin
+      if (design_commits[i].start == update.pc && !design_commits[i].emptied) begin
         match = i;
         break;
       end
@@ -98,11 +112,16 @@ module sq_tb_hist_commit_check
       sq_tb_pred_pkg::commits.delete();
     end else if (armed) begin
       if (update_o.valid && sq_tb_pred_pkg::hist_present) check_update(update_o);
-      if (alloc_valid_i && alloc_ready_o) start_pc[alloc_idx_o] = alloc_pc_i;
+      if (alloc_valid_i && alloc_ready_o) begin
+        start_pc[alloc_idx_o] = alloc_pc_i;
+        emptied[alloc_idx_o]  = 0;
+      end
+      if (empties(redirect_i)) emptied[redirect_i.ftq_idx] = 1;
       if (commit_valid_i) begin
         design_commit_t seen;
-        seen.idx   = int'(commit_idx_i);
-        seen.start = start_pc[commit_idx_i];
+        seen.idx     = int'(commit_idx_i);
+        seen.start   = start_pc[commit_idx_i];
+        seen.emptied = emptied[commit_idx_i];
         design_commits.push_back(seen);
       end
     end

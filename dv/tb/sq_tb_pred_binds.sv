@@ -21,6 +21,7 @@ bind sq_ftq sq_tb_hist_commit_check #(
     .alloc_idx_o   (alloc_idx_o),
     .commit_valid_i(commit_valid_i),
     .commit_idx_i  (commit_idx_i),
+    .redirect_i    (redirect_i),
     .update_o      (update_o)
 );
 
