@@ -217,7 +217,7 @@ Review of the predictor plan
      - high
      - An aged update holds S0 for one cycle, in which no prediction read is made, so no
        prediction ever sees a partial read.
-     - ONELOOP_ROW; update-queue, TAGE and indirect unit tests; ``update_meets_read`` counts the
+     - ``loop_one``, ``loop_one_small`` (20 and 9 mispredicts, one override each); update-queue, TAGE and indirect unit tests; ``update_meets_read`` counts the
        held cycles
    * - R16
      - Several iterations of a block that missed the BTB commit before the first write lands, and

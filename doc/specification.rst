@@ -355,13 +355,14 @@ The FTQ is a circular queue of 48 blocks (32 small) with four pointers: update (
 whose commit update has not been sent), commit (``head``), fetch (the next block for F0) and
 allocation. Flops hold the start PC, the prediction, the pre-decode summary written at F2, and
 whether the block was corrected by a redirect. Each flop field is a separate array of at most
-4,096 bits. Metadata goes to an SRAM of two single-port banks by entry parity, written at S2 and
-read for the commit update. A redirect's read of that SRAM has the first claim on a bank, then the
+4,096 bits. Metadata goes to an SRAM of two single-port banks chosen by bit 1 of the entry index, written at
+S2 and read for the commit update. With the FTQ full and one block per cycle, S2 writes the entry
+two places behind the one that the update reads, and bit 1 puts those two in different banks. A redirect's read of that SRAM has the first claim on a bank, then the
 S2 write, then the commit read. The metadata holds the block's history and return-stack checkpoint.
 A back-end or pre-decode redirect reads the checkpoint of the block it names in the cycle it is
 broadcast, addressed from the redirect itself, and the restored history reaches the index of the
-target block in the next cycle. A redirect that names the block in S2, or a block whose metadata
-write is still waiting, takes its checkpoint from that write.
+target block in the next cycle. A redirect that names the block in S2 takes its checkpoint from
+S2's registers. The entry count is a multiple of four.
 
 The predicted next PC of a block is the start PC of the following entry. The youngest entry has no
 following entry, so the S0 PC stands in for it, both on the PC read port and in the fetch request.

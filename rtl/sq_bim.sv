@@ -23,7 +23,8 @@ module sq_bim
     // Commit update
     input  sq_pred_update_t update_i,
     output logic            drop_o,
-    output logic            busy_o
+    output logic            busy_o,
+    output logic            aged_o
 );
 
   localparam int unsigned Halfwords = Cfg.FetchBytes / 2;
@@ -86,9 +87,7 @@ module sq_bim
   end
 
   // Update queue
-  logic pred_want;
-  logic pred_grant;
-  logic pred_go;
+  logic pred_read;
   logic [BankBits-1:0] pred_bank;
   logic [RowBits-1:0] pred_row;
   logic queue_drop;
@@ -103,8 +102,7 @@ module sq_bim
 
   assign pred_bank = req_pc_i[PacketBits+:BankBits];
   assign pred_row  = req_pc_i[PacketBits+BankBits+:RowBits];
-  assign pred_want = req_valid_i && enable_i && !sweep;
-  assign pred_go   = pred_want && pred_grant;
+  assign pred_read = req_valid_i && enable_i && !sweep;
 
   sq_pred_updq #(
       .Cfg     (Cfg),
@@ -119,9 +117,9 @@ module sq_bim
       .push_row_i   (update_i.pc[PacketBits+BankBits+:RowBits]),
       .push_data_i  (DataBits'(update_branch)),
       .push_drop_o  (queue_drop),
-      .pred_valid_i (pred_want),
+      .pred_valid_i (pred_read),
       .pred_bank_i  (pred_bank),
-      .pred_grant_o (pred_grant),
+      .aged_o       (aged_o),
       .issue_valid_o(issue_valid),
       .issue_write_o(issue_write),
       .issue_row_o  (issue_row),
@@ -152,7 +150,7 @@ module sq_bim
     logic h_req;
 
     assign row_write = bim_row_write_t'(issue_data[bank][RowWriteBits-1:0]);
-    assign bank_pred_read[bank] = pred_go && pred_bank == BankBits'(bank);
+    assign bank_pred_read[bank] = pred_read && pred_bank == BankBits'(bank);
     assign addr = sweep ? sweep_row : (bank_update[bank] ? issue_row[bank] : pred_row);
     assign write = sweep || (bank_update[bank] && issue_write[bank]);
     assign h_req = sweep || bank_pred_read[bank] || bank_update[bank];
@@ -218,12 +216,12 @@ module sq_bim
     if (!rst_ni) begin
       resp_valid_q <= 1'b0;
     end else begin
-      resp_valid_q <= pred_go;
+      resp_valid_q <= pred_read;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (pred_go) resp_bank_q <= pred_bank;
+    if (pred_read) resp_bank_q <= pred_bank;
   end
 
   assign resp_valid_o = resp_valid_q;
@@ -258,11 +256,6 @@ module sq_bim
       queue_count
   )'(Cfg.UpdQueueDepth))
   else $error("bimodal update dropped with room in the queue");
-
-  a_refused_only_stolen :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pred_want && !pred_go |-> bank_update[pred_bank])
-  else $error("bimodal prediction refused without an update on its bank");
 
   a_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(

@@ -1,7 +1,8 @@
 // Next-PC stage, prediction pipeline and redirect arbiter.
 // S0 holds the PC, searches the micro-BTB, takes a return's target from the return stack, adds the
 // block to the speculative history and return stack, allocates it in the FTQ and reads the BTB,
-// bimodal, TAGE and indirect arrays. S1 turns the array data into the final prediction and compares
+// bimodal, TAGE and indirect arrays. S0 holds for a cycle in which any array has an aged update,
+// so that every such update finds its bank free. S1 turns the array data into the final prediction and compares
 // it with S0's, and S2 writes it to the FTQ and overrides S0 when the two differ, rebuilding the
 // history and return stack from the block's checkpoint. Every redirect source is ranked here.
 module sq_bpu
@@ -166,7 +167,16 @@ module sq_bpu
 
   assign s0_pc = s0_pc_q;
 
-  assign alloc_valid_o = s0_valid_q && !redirect_o.valid;
+  // Aged updates, all from queue flops
+  logic btb_aged;
+  logic bim_aged;
+  logic tage_aged;
+  logic ind_aged;
+  logic update_hold;
+
+  assign update_hold = btb_aged || bim_aged || tage_aged || ind_aged;
+
+  assign alloc_valid_o = s0_valid_q && !redirect_o.valid && !update_hold;
   assign alloc_pc_o = s0_pc;
   assign alloc_next_pc_o = s0_next_pc;
   assign alloc_pred_o = ubtb_pred;
@@ -324,7 +334,8 @@ module sq_bpu
       .resp_entry_o(btb_resp_entry),
       .update_i    (update_i),
       .drop_o      (btb_drop),
-      .busy_o      (btb_busy)
+      .busy_o      (btb_busy),
+      .aged_o      (btb_aged)
   );
 
   sq_bim #(
@@ -340,7 +351,8 @@ module sq_bpu
       .resp_h_o    (bim_resp_h),
       .update_i    (update_i),
       .drop_o      (bim_drop),
-      .busy_o      (bim_busy)
+      .busy_o      (bim_busy),
+      .aged_o      (bim_aged)
   );
 
   // TAGE and indirect tables, read in S0 with the history before the block
@@ -372,7 +384,8 @@ module sq_bpu
       .resp_meta_o (tage_resp_meta),
       .update_i    (update_i),
       .drop_o      (tage_drop),
-      .busy_o      (tage_busy)
+      .busy_o      (tage_busy),
+      .aged_o      (tage_aged)
   );
 
   sq_ind #(
@@ -390,7 +403,8 @@ module sq_bpu
       .resp_meta_o  (ind_resp_meta),
       .update_i     (update_i),
       .drop_o       (ind_drop),
-      .busy_o       (ind_busy)
+      .busy_o       (ind_busy),
+      .aged_o       (ind_aged)
   );
 
   assign update_drop_o = btb_drop || bim_drop || tage_drop || ind_drop;
@@ -715,6 +729,10 @@ module sq_bpu
       {s0_bits, s0_act.op, hist_cur.ptr, ras_cur.ptr, ras_cur.depth}
   ))
   else $error("sq_bpu: unknown history or return-stack input");
+
+  a_hold_for_aged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) update_hold |-> !s0_fire)
+  else $error("sq_bpu: S0 block moved on while an update is aged");
 
   a_train_only_s2 :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ubtb_train |-> s2_valid_q)

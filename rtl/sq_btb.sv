@@ -23,7 +23,8 @@ module sq_btb
     // Commit update
     input  sq_pred_update_t update_i,
     output logic            drop_o,
-    output logic            busy_o
+    output logic            busy_o,
+    output logic            aged_o
 );
 
   localparam int unsigned Ways = Cfg.BtbWays;
@@ -124,9 +125,7 @@ module sq_btb
   end
 
   // Update queue
-  logic pred_want;
-  logic pred_grant;
-  logic pred_go;
+  logic pred_read;
   logic [BankBits-1:0] pred_bank;
   logic [RowBits-1:0] pred_row;
   logic queue_drop;
@@ -140,8 +139,7 @@ module sq_btb
 
   assign pred_bank = req_pc_i[PacketBits+:BankBits];
   assign pred_row  = req_pc_i[PacketBits+BankBits+:RowBits];
-  assign pred_want = req_valid_i && enable_i && !sweep;
-  assign pred_go   = pred_want && pred_grant;
+  assign pred_read = req_valid_i && enable_i && !sweep;
 
   sq_pred_updq #(
       .Cfg     (Cfg),
@@ -156,9 +154,9 @@ module sq_btb
       .push_row_i   (update_i.pc[PacketBits+BankBits+:RowBits]),
       .push_data_i  (update_write),
       .push_drop_o  (queue_drop),
-      .pred_valid_i (pred_want),
+      .pred_valid_i (pred_read),
       .pred_bank_i  (pred_bank),
-      .pred_grant_o (pred_grant),
+      .aged_o       (aged_o),
       .issue_valid_o(issue_valid),
       .issue_write_o(issue_write),
       .issue_row_o  (issue_row),
@@ -183,7 +181,7 @@ module sq_btb
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     logic [RowBits-1:0] addr;
 
-    assign bank_pred_read[bank] = pred_go && pred_bank == BankBits'(bank);
+    assign bank_pred_read[bank] = pred_read && pred_bank == BankBits'(bank);
     assign addr = sweep ? sweep_row : (bank_update[bank] ? issue_row[bank] : pred_row);
 
     for (genvar way = 0; way < Ways; way++) begin : g_way
@@ -219,12 +217,12 @@ module sq_btb
     if (!rst_ni) begin
       resp_valid_q <= 1'b0;
     end else begin
-      resp_valid_q <= pred_go;
+      resp_valid_q <= pred_read;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (pred_go) begin
+    if (pred_read) begin
       resp_bank_q  <= pred_bank;
       resp_tag_q   <= fold_tag(req_pc_i);
       resp_start_q <= sq_hw_t'(req_pc_i[PacketBits-1:1]);
@@ -295,13 +293,8 @@ module sq_btb
   )'(Cfg.UpdQueueDepth))
   else $error("BTB update dropped with room in the queue");
 
-  a_refused_only_stolen :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pred_want && !pred_go |-> bank_update[pred_bank])
-  else $error("BTB prediction refused without an update on its bank");
-
   a_busy_no_resp :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sweep |-> !pred_go)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sweep |-> !pred_read)
   else $error("BTB prediction read during the sweep");
 
   a_known :

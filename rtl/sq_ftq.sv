@@ -69,7 +69,7 @@ module sq_ftq
   localparam int unsigned HwIdxBits = $clog2(Halfwords);
   localparam int unsigned PcBits = VaddrBits - 1;
   localparam int unsigned MetaBits = $bits(sq_pred_meta_t);
-  localparam int unsigned BankDepth = (Entries + 1) / 2;
+  localparam int unsigned BankDepth = Entries / 2;
   localparam int unsigned BankAddrBits = (BankDepth > 1) ? $clog2(BankDepth) : 1;
   localparam int unsigned DistBits = FtqIdxBits + 1;
 
@@ -294,6 +294,8 @@ module sq_ftq
   logic target_in_packet;
   logic redirect_empty;
   logic redirect_flag;
+  sq_vaddr_t redirect_old_next;
+  logic redirect_changes;
 
   assign redirect_start = start_pc_q[redirect_entry];
   for (genvar i = 0; i < 2; i++) begin : g_cfi
@@ -306,6 +308,19 @@ module sq_ftq
   assign target_plus = OffsetBits'(redirect_i.target[HwIdxBits:1]) + 1'b1;
   assign target_in_packet = redirect_i.target[VaddrBits-1:HwIdxBits+1] ==
       redirect_start[PcBits-1:HwIdxBits];
+
+  // A pre-decode redirect also repairs history and return stack alone, with the block's end,
+  // outcome and target as predicted. Only one that changes them marks the block mispredicted,
+  // because the indirect predictor reads the flag as a wrong target.
+  assign redirect_old_next = next_pc_of(
+      redirect_following.idx,
+      bpu_q.idx,
+      alloc_pc_i,
+      start_pc_q[redirect_following.idx[EntryBits-1:0]]
+  );
+  assign redirect_changes = (redirect_i.taken != redirect_base.taken) ||
+      (hw_idx_t'(redirect_i.offset) != redirect_base.end_offset) ||
+      (redirect_i.taken && redirect_i.target != redirect_old_next);
 
   always_comb begin
     redirect_pred  = redirect_base;
@@ -347,7 +362,7 @@ module sq_ftq
         endcase
       end
       SqSrcPredecode, SqSrcOverride: begin
-        redirect_flag = (redirect_i.src == SqSrcPredecode);
+        redirect_flag = (redirect_i.src == SqSrcPredecode) && redirect_changes;
         redirect_pred.taken = redirect_i.taken;
         redirect_pred.end_offset = hw_idx_t'(redirect_i.offset);
       end
@@ -424,6 +439,22 @@ module sq_ftq
   // Metadata banks. A redirect read wins, then the S2 write, then the update read. The S2 write
   // that loses its bank always belongs to a block the redirect squashes. A redirect naming the
   // block in S2 takes its checkpoint from S2, so it leaves the bank to the S2 write.
+  //
+  // Index bit 1 picks the bank and the other bits the row, so entries two apart never share a
+  // bank. With the FTQ full at one block per cycle, S2 writes entry i-2 while the update pointer
+  // reads entry i, and both go ahead in the same cycle.
+  if (Entries % 4 != 0) begin : g_bank_check_entries
+    $error("sq_ftq: the metadata banks need a multiple of four entries");
+  end
+
+  logic [BankAddrBits-1:0] redirect_row;
+  logic [BankAddrBits-1:0] s2_row;
+  logic [BankAddrBits-1:0] update_row;
+
+  assign redirect_row = BankAddrBits'({redirect_idx[FtqIdxBits-1:2], redirect_idx[0]});
+  assign s2_row = BankAddrBits'({s2_idx_i[FtqIdxBits-1:2], s2_idx_i[0]});
+  assign update_row = BankAddrBits'({update_ptr_q.idx[FtqIdxBits-1:2], update_ptr_q.idx[0]});
+
   logic update_pending;
   logic update_wanted;
   logic update_skip;
@@ -442,17 +473,17 @@ module sq_ftq
     logic req;
     logic [BankAddrBits-1:0] addr;
 
-    assign bank_redirect[bank] = redirect_i.valid && (redirect_idx[0] == 1'(bank)) &&
+    assign bank_redirect[bank] = redirect_i.valid && (redirect_idx[1] == 1'(bank)) &&
         !redirect_s2_same;
-    assign bank_s2[bank] = s2_valid_i && (s2_idx_i[0] == 1'(bank)) && !bank_redirect[bank];
-    assign bank_update[bank] = update_wanted && (update_ptr_q.idx[0] == 1'(bank)) &&
+    assign bank_s2[bank] = s2_valid_i && (s2_idx_i[1] == 1'(bank)) && !bank_redirect[bank];
+    assign bank_update[bank] = update_wanted && (update_ptr_q.idx[1] == 1'(bank)) &&
         !bank_redirect[bank] && !bank_s2[bank];
     assign req = bank_redirect[bank] || bank_s2[bank] || bank_update[bank];
 
     always_comb begin
-      if (bank_redirect[bank]) addr = BankAddrBits'(redirect_idx >> 1);
-      else if (bank_s2[bank]) addr = BankAddrBits'(s2_idx_i >> 1);
-      else addr = BankAddrBits'(update_ptr_q.idx >> 1);
+      if (bank_redirect[bank]) addr = redirect_row;
+      else if (bank_s2[bank]) addr = s2_row;
+      else addr = update_row;
     end
 
     sq_sram_sp #(
@@ -487,7 +518,7 @@ module sq_ftq
   always_ff @(posedge clk_i) begin
     if (redirect_i.valid) begin
       restore_from_s2_q <= redirect_s2_same;
-      restore_bank_q <= redirect_idx[0];
+      restore_bank_q <= redirect_idx[1];
       restore_bits_q <= redirect_bits;
       restore_act_q <= redirect_act;
     end
@@ -571,7 +602,7 @@ module sq_ftq
     end
     update_o.mispredict = mispredict_q[update_entry];
     update_o.pred_slots = pred_load(update_pred).slots;
-    update_o.meta = bank_rdata[update_out_idx_q[0]];
+    update_o.meta = bank_rdata[update_out_idx_q[1]];
   end
 
   // PC read port. Only the index is registered: the arrays and the S0 PC are flops, and both

@@ -26,7 +26,8 @@ module sq_ind
     // Commit update
     input  sq_pred_update_t update_i,
     output logic            drop_o,
-    output logic            busy_o
+    output logic            busy_o,
+    output logic            aged_o
 );
 
   localparam int unsigned IndexBits = $clog2(Cfg.IndirectEntries);
@@ -71,6 +72,7 @@ module sq_ind
 
   // S0 request
   logic [IndTables-1:0] table_busy;
+  logic [IndTables-1:0] table_aged;
   logic req_go;
 
   assign busy_o = |table_busy;
@@ -92,6 +94,8 @@ module sq_ind
 
   // Provider training and allocation, one write per table at most. The block's mispredict flag
   // stands for a wrong predicted target, because the metadata does not keep the target itself.
+  // The FTQ sets it only for a redirect that changed the block's end, outcome or target, not for
+  // a pre-decode repair of history or return stack alone.
   logic update_wrong;
   logic [IndTables-1:0] write_valid;
   logic [IndTables-1:0] write_target;
@@ -227,11 +231,13 @@ module sq_ind
         .push_drop_o        (table_drop[table_index]),
         .slot_target_i      (slot_target_q),
         .slot_done_o        (slot_done[table_index]),
-        .busy_o             (table_busy[table_index])
+        .busy_o             (table_busy[table_index]),
+        .aged_o             (table_aged[table_index])
     );
   end
 
   assign drop_o = |table_drop || slot_drop;
+  assign aged_o = |table_aged;
 
   // S1 provider: the longest table that hits
   logic resp_valid_q;

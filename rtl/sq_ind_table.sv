@@ -41,7 +41,8 @@ module sq_ind_table
     input  logic [Slots-1:0][TargetBits-1:0] slot_target_i,
     output logic [Slots-1:0]                 slot_done_o,
 
-    output logic busy_o
+    output logic busy_o,
+    output logic aged_o
 );
 
   localparam int unsigned Banks = Cfg.PredBanks;
@@ -69,8 +70,6 @@ module sq_ind_table
 
   // Update queue
   logic [BankBits-1:0] pred_bank;
-  logic pred_grant;
-  logic pred_go;
   entry_write_t push_write;
   logic [Banks-1:0] issue_valid;
   logic [Banks-1:0] issue_write;
@@ -83,7 +82,6 @@ module sq_ind_table
   logic [RowBits-1:0] sweep_row;
 
   assign pred_bank = req_index_i[BankBits-1:0];
-  assign pred_go = req_valid_i && pred_grant;
 
   assign push_write.target_write = push_target_write_i;
   assign push_write.tag = push_tag_i;
@@ -105,7 +103,7 @@ module sq_ind_table
       .push_drop_o  (push_drop_o),
       .pred_valid_i (req_valid_i),
       .pred_bank_i  (pred_bank),
-      .pred_grant_o (pred_grant),
+      .aged_o       (aged_o),
       .issue_valid_o(issue_valid),
       .issue_write_o(issue_write),
       .issue_row_o  (issue_row),
@@ -135,7 +133,7 @@ module sq_ind_table
     logic we;
 
     assign write = entry_write_t'(issue_data[bank]);
-    assign bank_pred_read[bank] = pred_go && pred_bank == BankBits'(bank);
+    assign bank_pred_read[bank] = req_valid_i && pred_bank == BankBits'(bank);
     assign addr = sweep ? sweep_row : (issue_valid[bank] ? issue_row[bank] :
         req_index_i[IndexBits-1:BankBits]);
     assign we = sweep || issue_valid[bank];
@@ -192,12 +190,12 @@ module sq_ind_table
     if (!rst_ni) begin
       read_q <= 1'b0;
     end else begin
-      read_q <= pred_go;
+      read_q <= req_valid_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (pred_go) begin
+    if (req_valid_i) begin
       bank_q <= pred_bank;
       tag_q  <= req_tag_i;
     end
@@ -227,11 +225,6 @@ module sq_ind_table
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (issue_valid & ~issue_write) == '0 && rmw_valid == '0)
   else $error("indirect queue issued a read");
-
-  a_refused_only_stolen :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_valid_i && !pred_go |-> issue_valid[pred_bank])
-  else $error("indirect prediction read refused without an update on its bank");
 
   a_drop_only_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1,10 +1,10 @@
 // Commit-update queue of one banked predictor array.
-// Entries are kept in age order (slot 0 oldest, collapsing on removal). Every bank takes at most
-// one entry per cycle: its oldest entry that has waited UpdMaxWait cycles, else its oldest entry
-// when the prediction does not read that bank, so updates to different banks retire in parallel.
-// With Rmw set an entry reads its row, takes the modified row from the array in the next cycle
-// and writes it later. After reset the queue walks every row once for the clearing sweep of the
-// array, and drops the updates that arrive meanwhile.
+// Entries are kept in age order (slot 0 oldest, collapsing on removal). Every bank that the
+// prediction does not read takes its oldest ready entry, so updates to different banks retire in
+// parallel. An entry that has waited UpdMaxWait cycles raises aged_o, and the owner holds S0 for
+// that cycle so that the entry finds its bank free. With Rmw set an entry reads its row, takes the
+// modified row from the array in the next cycle and writes it later. After reset the queue walks
+// every row once for the clearing sweep of the array, and drops the updates that arrive meanwhile.
 module sq_pred_updq
   import sq_pkg::*;
 #(
@@ -26,10 +26,10 @@ module sq_pred_updq
     input  logic [DataBits-1:0] push_data_i,
     output logic                push_drop_o,
 
-    // Prediction read of this cycle
+    // Prediction read of this cycle, never made while aged_o is set
     input  logic                pred_valid_i,
     input  logic [BankBits-1:0] pred_bank_i,
-    output logic                pred_grant_o,
+    output logic                aged_o,
 
     // Array access, one per bank
     output logic [Banks-1:0]               issue_valid_o,
@@ -114,11 +114,13 @@ module sq_pred_updq
     end
   end
 
-  // Per-bank select: oldest aged entry, else oldest entry when prediction leaves the bank free
+  assign aged_o = aged != '0;
+
+  // Per-bank select: oldest ready entry when prediction leaves the bank free. Waits grow with age,
+  // so an aged entry is always the oldest ready one of its bank.
   logic [Banks-1:0][Depth-1:0] bank_aged;
   logic [Banks-1:0][Depth-1:0] bank_ready;
   logic [Banks-1:0][Depth-1:0] pick;
-  logic [Banks-1:0] pick_aged;
   logic [Banks-1:0] pred_reads;
 
   always_comb begin
@@ -129,12 +131,10 @@ module sq_pred_updq
         bank_aged[bank][slot]  = aged[slot] && bank_q[slot] == BankBits'(bank);
         bank_ready[bank][slot] = ready[slot] && bank_q[slot] == BankBits'(bank);
       end
-      pick_aged[bank] = bank_aged[bank] != '0;
       pick[bank] = '0;
       found = 1'b0;
       for (int unsigned slot = 0; slot < Depth; slot++) begin
-        if (!found && (pick_aged[bank] ? bank_aged[bank][slot] :
-                       bank_ready[bank][slot] && !pred_reads[bank])) begin
+        if (!found && bank_ready[bank][slot] && !pred_reads[bank]) begin
           pick[bank][slot] = 1'b1;
           found = 1'b1;
         end
@@ -167,8 +167,6 @@ module sq_pred_updq
     end
   end
 
-  assign pred_grant_o = !(pred_valid_i && issue_valid_o[pred_bank_i]);
-
   // Row read in the previous cycle, at most one per bank
   always_comb begin
     for (int unsigned bank = 0; bank < Banks; bank++) begin
@@ -183,7 +181,8 @@ module sq_pred_updq
     end
   end
 
-  // Next state: phase changes, removal with collapse, then push
+  // Next state: phase changes, removal with collapse, then push. The wait runs on through the
+  // read, so a read-modify-write that was aged at its read is aged again at its write.
   logic [Depth-1:0] mod_valid;
   entry_state_e [Depth-1:0] mod_state;
   logic [Depth-1:0][WaitBits-1:0] mod_wait;
@@ -202,12 +201,11 @@ module sq_pred_updq
         mod_valid[slot] = 1'b0;
       end else if (picked[slot]) begin
         mod_state[slot] = StateReading;
-        mod_wait[slot]  = '0;
       end else if (reading[slot]) begin
         mod_state[slot] = StateWrite;
-        mod_wait[slot]  = '0;
         mod_data[slot]  = rmw_wdata_i[bank_q[slot]];
-      end else if (ready[slot] && wait_q[slot] != WaitBits'(MaxWait)) begin
+      end
+      if (valid_q[slot] && wait_q[slot] != WaitBits'(MaxWait)) begin
         mod_wait[slot] = wait_q[slot] + 1'b1;
       end
     end
@@ -282,12 +280,16 @@ module sq_pred_updq
   logic [Banks-1:0] pick_order_bad;
   logic [Banks-1:0] reading_many;
   logic [Banks-1:0] idle_with_work;
+  logic [Banks-1:0] aged_skipped;
+  logic [Depth-1:0] wait_order_bad;
 
   always_comb begin
     valid_gaps = '0;
     for (int unsigned slot = 0; slot < Depth; slot++) begin
       if (slot > 0) valid_gaps[slot] = valid_q[slot] && !valid_q[(slot>0)?slot-1 : 0];
       wait_over[slot] = valid_q[slot] && wait_q[slot] > WaitBits'(MaxWait);
+      wait_order_bad[slot] = slot > 0 && valid_q[slot] &&
+          wait_q[slot] > wait_q[(slot>0)?slot-1 : 0];
     end
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       pick_bad[bank] = !$onehot0(pick[bank]) ||
@@ -303,6 +305,7 @@ module sq_pred_updq
         end
       end
       idle_with_work[bank] = bank_ready[bank] != '0 && !pred_reads[bank] && !issue_valid_o[bank];
+      aged_skipped[bank]   = bank_aged[bank] != '0 && (pick[bank] & bank_aged[bank]) == '0;
     end
   end
 
@@ -327,14 +330,23 @@ module sq_pred_updq
   assert property (@(posedge clk_i) disable iff (!rst_ni) pick_order_bad == '0)
   else $error("update issued ahead of an older update of the same row");
 
-  a_pred_bank_only_aged :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pred_valid_i && issue_valid_o[pred_bank_i] |-> pick_aged[pred_bank_i])
-  else $error("update took the prediction's bank before it had waited");
+  // The owner holds S0 while an entry is aged, so no prediction read is ever refused its bank
+  a_pred_never_meets_aged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pred_valid_i |-> !aged_o)
+  else $error("prediction read made while an update is aged");
 
-  a_steal_only_aged :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !pred_grant_o |-> pick_aged[pred_bank_i])
-  else $error("prediction read refused for an update that had not waited");
+  a_pred_bank_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pred_valid_i |-> !issue_valid_o[pred_bank_i])
+  else $error("update issued on the prediction's bank");
+
+  a_aged_issues :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aged_skipped == '0)
+  else $error("aged update passed over on its bank");
+
+  a_wait_by_age :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_order_bad == '0)
+  else $error("update waited longer than an older one");
 
   a_free_bank_used :
   assert property (@(posedge clk_i) disable iff (!rst_ni) idle_with_work == '0)

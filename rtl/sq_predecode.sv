@@ -415,6 +415,26 @@ module sq_predecode
         (pd_branch_taken != pred_branch_taken);
   end
 
+  // Return-stack check: the action of the instruction at the taken end against the action of the
+  // predicted slot there
+  sq_cfi_e pd_end_kind;
+  sq_cfi_e pred_end_kind;
+  logic ras_mismatch;
+
+  always_comb begin
+    pd_end_kind = SqCfiNone;
+    for (int unsigned p = 0; p < Halfwords; p++) begin
+      if (pred.taken && sq_hw_t'(p) == pred.end_offset) pd_end_kind = slot_kind[p];
+    end
+    pred_end_kind = SqCfiNone;
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      if (pred.taken && pred.slots[slot].valid && pred.slots[slot].offset == pred.end_offset) begin
+        pred_end_kind = pred.slots[slot].kind;
+      end
+    end
+    ras_mismatch = sq_ras_op(pd_end_kind) != sq_ras_op(pred_end_kind);
+  end
+
   // Redirect target: a taken end here is always direct
   sq_vaddr_t final_target;
 
@@ -441,7 +461,7 @@ module sq_predecode
   // Outputs
   always_comb begin
     pd_redirect_o = '0;
-    pd_redirect_o.valid = f2_leaves && !faulted && (mismatch || hist_mismatch);
+    pd_redirect_o.valid = f2_leaves && !faulted && (mismatch || hist_mismatch || ras_mismatch);
     pd_redirect_o.ftq_idx = f2_block_i.ftq_idx;
     pd_redirect_o.taken = final_taken;
     pd_redirect_o.end_offset = final_slot;

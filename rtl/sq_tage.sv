@@ -24,7 +24,8 @@ module sq_tage
     // Commit update
     input  sq_pred_update_t update_i,
     output logic            drop_o,
-    output logic            busy_o
+    output logic            busy_o,
+    output logic            aged_o
 );
 
   localparam int unsigned Tables = Cfg.TageTables;
@@ -48,6 +49,7 @@ module sq_tage
   logic [Tables-1:0][1:0] change_clear_useful;
   logic [Tables-1:0] table_drop;
   logic [Tables-1:0] table_sweep;
+  logic [Tables-1:0] table_aged;
   logic age_start;
   logic req_read;
 
@@ -81,12 +83,14 @@ module sq_tage
         .upd_taken_i       (update_i.br_taken),
         .upd_drop_o        (table_drop[tbl]),
         .age_start_i       (age_start),
-        .sweep_o           (table_sweep[tbl])
+        .sweep_o           (table_sweep[tbl]),
+        .aged_o            (table_aged[tbl])
     );
   end
 
   assign busy_o = |table_sweep;
   assign drop_o = |table_drop;
+  assign aged_o = |table_aged;
 
   // S1 valid
   logic resp_valid_q;
@@ -160,8 +164,9 @@ module sq_tage
           resp_meta_o[slot].ctr = table_ctr[tbl][slot];
           resp_meta_o[slot].useful = table_useful[tbl][slot];
         end
-        // A table that gave no answer counts as free
-        resp_meta_o[slot].free[tbl] = !table_valid[tbl] || !table_useful[tbl][slot];
+        // A table that made no read is never free, so a block predicted with TAGE off or
+        // sweeping allocates nothing
+        resp_meta_o[slot].free[tbl] = table_valid[tbl] && !table_useful[tbl][slot];
       end
       resp_meta_o[slot].provider_taken = provider_found ? provider_taken : base_taken_i[slot];
       resp_meta_o[slot].alt_taken = alt_taken;

@@ -38,7 +38,8 @@ module sq_tage_table
 
     // Useful-bit aging and reset sweep
     input  logic age_start_i,
-    output logic sweep_o
+    output logic sweep_o,
+    output logic aged_o
 );
 
   localparam int unsigned Banks = Cfg.PredBanks;
@@ -100,16 +101,13 @@ module sq_tage_table
   logic [TageTagBits-1:0] pred_tag;
   logic [BankBits-1:0] pred_bank;
   logic [RowBits-1:0] pred_row;
-  logic pred_want;
-  logic pred_grant;
-  logic pred_go;
+  logic pred_read;
 
   assign pred_index = hash_index(req_pc_i[VaddrBits-1:1], req_fold_idx_i);
-  assign pred_tag = hash_tag(req_pc_i[VaddrBits-1:1], req_fold_tag0_i, req_fold_tag1_i);
-  assign pred_bank = pred_index[BankBits-1:0];
-  assign pred_row = pred_index[IndexBits-1:BankBits];
-  assign pred_want = req_valid_i && !sweep;
-  assign pred_go = pred_want && pred_grant;
+  assign pred_tag   = hash_tag(req_pc_i[VaddrBits-1:1], req_fold_tag0_i, req_fold_tag1_i);
+  assign pred_bank  = pred_index[BankBits-1:0];
+  assign pred_row   = pred_index[IndexBits-1:BankBits];
+  assign pred_read  = req_valid_i && !sweep;
 
   // Update hash and change
   logic [IndexBits-1:0] upd_index;
@@ -190,9 +188,9 @@ module sq_tage_table
       .push_row_i   (push_row),
       .push_data_i  (push_data),
       .push_drop_o  (push_drop),
-      .pred_valid_i (pred_want),
+      .pred_valid_i (pred_read),
       .pred_bank_i  (pred_bank),
-      .pred_grant_o (pred_grant),
+      .aged_o       (aged_o),
       .issue_valid_o(issue_valid),
       .issue_write_o(issue_write),
       .issue_row_o  (issue_row),
@@ -214,7 +212,7 @@ module sq_tage_table
     logic access;
     logic write;
 
-    assign bank_pred_read[bank] = pred_go && pred_bank == BankBits'(bank);
+    assign bank_pred_read[bank] = pred_read && pred_bank == BankBits'(bank);
     assign access = sweep || issue_valid[bank] || bank_pred_read[bank];
     assign write = sweep || (issue_valid[bank] && issue_write[bank]);
     assign addr = sweep ? sweep_row : (issue_valid[bank] ? issue_row[bank] : pred_row);
@@ -282,7 +280,7 @@ module sq_tage_table
   end
 
   always_ff @(posedge clk_i) begin
-    if (pred_go) resp_tag_q <= pred_tag;
+    if (pred_read) resp_tag_q <= pred_tag;
   end
 
   always_comb begin
@@ -312,11 +310,6 @@ module sq_tage_table
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sweep |-> bank_pred_read == '0 && issue_valid == '0)
   else $error("TAGE table %0d access during the reset sweep", Table);
-
-  a_refused_only_stolen :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pred_want && !pred_go |-> issue_valid[pred_bank])
-  else $error("TAGE table %0d prediction refused without an update on its bank", Table);
 
   a_age_never_drops :
   assert property (@(posedge clk_i) disable iff (!rst_ni) age_push |-> !push_drop)

@@ -15,7 +15,8 @@ module sq_bim
     output logic            [Cfg.FetchBytes/2-1:0] resp_h_o,
     input  sq_pred_update_t                        update_i,
     output logic                                   drop_o,
-    output logic                                   busy_o
+    output logic                                   busy_o,
+    output logic                                   aged_o
 );
 
   localparam int unsigned Halfwords = Cfg.FetchBytes / 2;
@@ -27,10 +28,10 @@ module sq_bim
       resp_h_o <= 'x;
       busy_o <= 1'b0;
     end else begin
-      resp_valid_o <= req_valid_i && enable_i && !bim_busy_knob && !bim_refuse_knob;
+      resp_valid_o <= req_valid_i && enable_i && !bim_busy_knob;
       resp_p_o <= 'x;
       resp_h_o <= 'x;
-      if (req_valid_i && enable_i && !bim_busy_knob && !bim_refuse_knob) begin
+      if (req_valid_i && enable_i && !bim_busy_knob) begin
         resp_p_o <= '0;
         resp_h_o <= '0;
         if (bim_p.exists(packet_base(req_pc_i, Cfg.FetchBytes))) begin
@@ -46,5 +47,6 @@ module sq_bim
   end
 
   assign drop_o = bim_drop_knob;
+  assign aged_o = bim_aged_knob;
 
 endmodule

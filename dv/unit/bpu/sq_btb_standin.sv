@@ -16,7 +16,8 @@ module sq_btb
     output sq_btb_entry_t         resp_entry_o,
     input  sq_pred_update_t       update_i,
     output logic                  drop_o,
-    output logic                  busy_o
+    output logic                  busy_o,
+    output logic                  aged_o
 );
 
   // Responses outside a hit are unknown, as the SRAM's are
@@ -28,11 +29,11 @@ module sq_btb
       resp_entry_o <= 'x;
       busy_o <= 1'b0;
     end else begin
-      resp_valid_o <= req_valid_i && !btb_busy_knob && !btb_refuse_knob;
+      resp_valid_o <= req_valid_i && !btb_busy_knob;
       resp_hit_o   <= 1'bx;
       resp_way_o   <= 'x;
       resp_entry_o <= 'x;
-      if (req_valid_i && !btb_busy_knob && !btb_refuse_knob) begin
+      if (req_valid_i && !btb_busy_knob) begin
         resp_hit_o <= enable_i && btb_table.exists(packet_base(req_pc_i, Cfg.FetchBytes));
         if (enable_i && btb_table.exists(packet_base(req_pc_i, Cfg.FetchBytes))) begin
           resp_entry_o <= btb_table[packet_base(req_pc_i, Cfg.FetchBytes)];
@@ -45,5 +46,6 @@ module sq_btb
   end
 
   assign drop_o = btb_drop_knob;
+  assign aged_o = btb_aged_knob;
 
 endmodule

@@ -17,7 +17,8 @@ module sq_ind
     output sq_ind_meta_t    resp_meta_o,
     input  sq_pred_update_t update_i,
     output logic            drop_o,
-    output logic            busy_o
+    output logic            busy_o,
+    output logic            aged_o
 );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -43,5 +44,6 @@ module sq_ind
   end
 
   assign drop_o = 1'b0;
+  assign aged_o = ind_aged_knob;
 
 endmodule

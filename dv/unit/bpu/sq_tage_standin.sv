@@ -17,7 +17,8 @@ module sq_tage
     output sq_tage_meta_t         resp_meta_o,
     input  sq_pred_update_t       update_i,
     output logic                  drop_o,
-    output logic                  busy_o
+    output logic                  busy_o,
+    output logic                  aged_o
 );
 
   logic [1:0] provided_q;
@@ -51,5 +52,6 @@ module sq_tage
   end
 
   assign drop_o = 1'b0;
+  assign aged_o = tage_aged_knob;
 
 endmodule

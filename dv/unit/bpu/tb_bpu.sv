@@ -254,8 +254,10 @@ module tb;
                  s2_valid, s2_idx, update.valid);
       end
 
-      // S0 offers a block in every cycle without a redirect, from the second cycle after reset
-      check(alloc_valid == (cycle > 1 && !redirect.valid), "S0 valid differs from no-redirect");
+      // S0 offers a block in every cycle without a redirect or an aged update, from the second
+      // cycle after reset
+      check(alloc_valid == (cycle > 1 && !redirect.valid && !any_aged()),
+            "S0 valid differs from no redirect and no aged update");
       if (alloc_valid) begin
         check(alloc_pc == expect_pc, $sformatf("S0 PC %h, expected %h", alloc_pc, expect_pc));
         check(!alloc_pred.taken ? alloc_next_pc == fall_through(alloc_pc, alloc_pred.end_offset
@@ -389,8 +391,8 @@ module tb;
         blocks[ftq_idx].ind_meta = ind_meta_of(alloc_pc, hist_cp(path, Cfg));
         blocks[ftq_idx].tage_on = tage_enable && !tage_busy_knob;
         blocks[ftq_idx].ind_on = ind_enable;
-        ref_predict(alloc_pc, FetchBytes, arrays_ok && !btb_refuse_knob && btb_enable,
-                    arrays_ok && !bim_refuse_knob && bim_enable, tage_enable, ind_enable,
+        ref_predict(alloc_pc, FetchBytes, arrays_ok && btb_enable,
+                    arrays_ok && bim_enable, tage_enable, ind_enable,
                     ras_enable && ras.depth > 0, {ras.entry[ras.ptr], 1'b0},
                     blocks[ftq_idx].ref_pred, blocks[ftq_idx].ref_next, blocks[ftq_idx].ref_hit,
                     blocks[ftq_idx].ref_way, blocks[ftq_idx].ref_bim);
@@ -633,7 +635,8 @@ module tb;
     tage_enable = 1'b1;
     ind_enable = 1'b1;
     ras_enable = 1'b0;
-    {btb_busy_knob, bim_busy_knob, btb_refuse_knob, bim_refuse_knob} = '0;
+    {btb_busy_knob, bim_busy_knob, btb_aged_knob, bim_aged_knob} = '0;
+    {tage_aged_knob, ind_aged_knob} = '0;
     {btb_drop_knob, bim_drop_knob, tage_busy_knob, ind_busy_knob} = '0;
     fires = 0;
     overrides = 0;
@@ -840,7 +843,21 @@ module tb;
     end
     alloc_ready   = 1'b1;
 
-    // Busy arrays, refused reads, enables
+    // Aged updates hold S0, one array at a time
+    btb_aged_knob = 1'b1;
+    repeat (3) tick();
+    btb_aged_knob = 1'b0;
+    bim_aged_knob = 1'b1;
+    repeat (3) tick();
+    bim_aged_knob  = 1'b0;
+    tage_aged_knob = 1'b1;
+    repeat (3) tick();
+    tage_aged_knob = 1'b0;
+    ind_aged_knob  = 1'b1;
+    repeat (3) tick();
+    ind_aged_knob = 1'b0;
+
+    // Busy arrays, enables
     btb_busy_knob = 1'b1;
     repeat (20) tick();
     btb_busy_knob = 1'b0;
@@ -871,8 +888,10 @@ module tb;
         continue;
       end
       alloc_ready = $urandom_range(9) < 8;
-      btb_refuse_knob = $urandom_range(19) == 0;
-      bim_refuse_knob = $urandom_range(19) == 0;
+      btb_aged_knob = $urandom_range(29) == 0;
+      bim_aged_knob = $urandom_range(29) == 0;
+      tage_aged_knob = $urandom_range(39) == 0;
+      ind_aged_knob = $urandom_range(39) == 0;
       btb_busy_knob = (i % 1000) < 30;
       bim_busy_knob = (i % 1000) >= 500 && (i % 1000) < 520;
       btb_drop_knob = $urandom_range(15) == 0;
@@ -912,7 +931,8 @@ module tb;
         send_update(random_program_pc(), 2'($urandom));
       end
     end
-    {btb_busy_knob, bim_busy_knob, btb_refuse_knob, bim_refuse_knob} = '0;
+    {btb_busy_knob, bim_busy_knob, btb_aged_knob, bim_aged_knob} = '0;
+    {tage_aged_knob, ind_aged_knob} = '0;
     {btb_drop_knob, bim_drop_knob, tage_busy_knob, ind_busy_knob} = '0;
     repeat (5) tick();
     check(btb_updates > 0 && bim_updates > 0 && tage_updates > 0 && ind_updates > 0,

@@ -17,8 +17,10 @@ package tb_bpu_pkg;
   bit ind_busy_knob;
   bit btb_busy_knob;
   bit bim_busy_knob;
-  bit btb_refuse_knob;
-  bit bim_refuse_knob;
+  bit btb_aged_knob;
+  bit bim_aged_knob;
+  bit tage_aged_knob;
+  bit ind_aged_knob;
   bit btb_drop_knob;
   bit bim_drop_knob;
 
@@ -29,6 +31,10 @@ package tb_bpu_pkg;
   int unsigned ind_updates;
 
   // Metadata that the stand-ins return, so that its way to S2 can be checked
+  function automatic bit any_aged();
+    return btb_aged_knob || bim_aged_knob || tage_aged_knob || ind_aged_knob;
+  endfunction
+
   function automatic sq_tage_meta_t tage_meta_of(input sq_vaddr_t pc, input sq_hist_cp_t hist);
     return sq_tage_meta_t'({pc[33:1], hist.idx[0]} ^ {hist.tag0[1], hist.ptr});
   endfunction

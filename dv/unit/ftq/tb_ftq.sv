@@ -162,6 +162,7 @@ module tb;
   int n_resets;
   int n_alloc_ignored;
   int n_pd_s2_same;
+  int n_pd_repair;
   int n_update_s0_target;
   int n_fetch_s0_next;
   int n_squashed;
@@ -433,6 +434,12 @@ module tb;
             stim.taken = 1'($urandom_range(1));
             stim.target = stim.taken ? random_pc() :
                 packet_base(live[p].start_pc) + sq_vaddr_t'(2 * (stim.offset + 1));
+            // A history or return-stack repair keeps the predicted end, outcome and target
+            if ($urandom_range(2) == 0) begin
+              stim.offset = int'(live[p].pred.end_offset);
+              stim.taken = live[p].pred.taken;
+              stim.target = (p + 1 < live.size()) ? live[p+1].start_pc : s0_pc;
+            end
           end
         end
         break;
@@ -728,10 +735,19 @@ module tb;
                                      stim.offset <= start_hw(redirected.start_pc));
         end
         SqSrcPredecode: begin
+          sq_vaddr_t old_next;
           n_predecode++;
+          // Only a change of end, outcome or target marks the block mispredicted
+          old_next = (pos + 1 < live.size()) ? live[pos+1].start_pc : s0_pc;
+          if (stim.taken != live[pos].pred.taken ||
+              sq_hw_t'(stim.offset) != live[pos].pred.end_offset ||
+              (stim.taken && stim.target != old_next)) begin
+            live[pos].mispredict = 1'b1;
+          end else begin
+            n_pd_repair++;
+          end
           live[pos].pred.taken = stim.taken;
           live[pos].pred.end_offset = sq_hw_t'(stim.offset);
-          live[pos].mispredict = 1'b1;
           expect_restore = corrected(redirected, live[pos].pred, 1'b0);
         end
         default: begin
@@ -940,6 +956,7 @@ module tb;
     require("overrides", n_override, 20);
     require("override rewinds", n_rewind, 5);
     require("pre-decode and S2 same block", n_pd_s2_same, 1);
+    require("pre-decode repairs of history alone", n_pd_repair, 5);
     require("empty blocks", n_empty, 5);
     require("blocks without update", n_no_summary, 5);
     require("updates", n_updates, 500);

@@ -25,7 +25,9 @@ module tb_ind;
   logic clk;
   logic rst_n;
   logic enable;
+  logic req_want;
   logic req_valid;
+  logic aged;
   sq_vaddr_t req_pc;
   sq_hist_cp_t req_hist;
   logic resp_valid;
@@ -51,8 +53,12 @@ module tb_ind;
       .resp_meta_o  (resp_meta),
       .update_i     (update),
       .drop_o       (drop),
-      .busy_o       (busy)
+      .busy_o       (busy),
+      .aged_o       (aged)
   );
+
+  // Like the BPU, the testbench makes no prediction read while an update is aged
+  assign req_valid = req_want && !aged;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -129,8 +135,8 @@ module tb_ind;
   int unsigned dropped;
   int unsigned slot_drops;
   int unsigned update_serial;
-  int unsigned refused;
-  int unsigned refuse_log[$];
+  int unsigned held;
+  int unsigned hold_log[$];
   int unsigned rule_count[8];
 
   task automatic fail(input string msg);
@@ -378,16 +384,19 @@ module tb_ind;
         end
       end
 
-      // Read issued in this cycle; a table whose bank an update took reports a miss
+      // Read issued in this cycle: every table reads, and an aged update holds the read instead
       begin
         logic go;
         logic [Tables-1:0] read;
         go = req_valid && enable && !busy;
+        if (req_want && aged) begin
+          held++;
+          hold_log.push_back(cycle);
+        end
         for (int t = 0; t < Tables; t++) begin
-          read[t] = go && !bank_update[t][ref_index(req_pc, req_hist, t)%Banks];
-          if (go && !read[t]) begin
-            refused++;
-            refuse_log.push_back(cycle);
+          read[t] = go;
+          if (go && bank_update[t][ref_index(req_pc, req_hist, t)%Banks]) begin
+            fail($sformatf("update on the bank of table %0d under a prediction read", t));
           end
         end
         exp_resp = go ? ref_predict(req_pc, req_hist, read) : '0;
@@ -526,8 +535,8 @@ module tb_ind;
 
   // Drivers
   task automatic idle();
-    req_valid = 1'b0;
-    update = '0;
+    req_want = 1'b0;
+    update   = '0;
   endtask
 
   task automatic step();
@@ -563,11 +572,11 @@ module tb_ind;
 
   task automatic random_traffic(input int unsigned cycles, input int unsigned update_pct);
     for (int unsigned i = 0; i < cycles; i++) begin
-      req_valid = $urandom_range(99) < 85;
-      req_pc = ($urandom_range(3) == 0) ? random_pc() : pc_pool[$urandom_range(7)];
+      req_want = $urandom_range(99) < 85;
+      req_pc   = ($urandom_range(3) == 0) ? random_pc() : pc_pool[$urandom_range(7)];
       req_hist = ($urandom_range(3) == 0) ? random_hist() : hist_pool[$urandom_range(7)];
-      enable = $urandom_range(99) != 0;
-      update = ($urandom_range(99) < update_pct) ? random_update() : '0;
+      enable   = $urandom_range(99) != 0;
+      update   = ($urandom_range(99) < update_pct) ? random_update() : '0;
       step();
     end
   endtask
@@ -603,9 +612,9 @@ module tb_ind;
       block_t blk;
       logic   sent_req;
       sent_req = 1'b0;
-      update = '0;
-      enable = 1'b1;
-      req_valid = 1'b0;
+      update   = '0;
+      enable   = 1'b1;
+      req_want = 1'b0;
       if (issued < blocks && $urandom_range(3) != 0) begin
         int unsigned pc_pick;
         int unsigned hist_pick;
@@ -615,7 +624,7 @@ module tb_ind;
         blk.hist = hist_pool[hist_pick];
         blk.kind = ($urandom_range(1) != 0) ? SqCfiInd : SqCfiIndCall;
         blk.target = real_target(pc_pick, hist_pick);
-        req_valid = 1'b1;
+        req_want = 1'b1;
         req_pc = blk.pc;
         req_hist = blk.hist;
         sent_req = 1'b1;
@@ -650,13 +659,13 @@ module tb_ind;
     sq_hist_cp_t hist;
     int unsigned drops_before;
     int unsigned slot_drops_before;
-    int unsigned refused_before;
+    int unsigned held_before;
     int unsigned bank;
     int unsigned start;
     drops_before = dropped;
     slot_drops_before = slot_drops;
-    refused_before = refused;
-    refuse_log.delete();
+    held_before = held;
+    hold_log.delete();
     pc = pc_pool[0];
     hist = hist_pool[0];
     bank = ref_index(pc, hist, t) % Banks;
@@ -666,10 +675,10 @@ module tb_ind;
     enable = 1'b1;
     start = cycle + 1;
     for (int i = 0; i < Cfg.UpdMaxWait + 2 * Depth + 2; i++) begin
-      req_valid = 1'b1;
-      req_pc = pc;
+      req_want = 1'b1;
+      req_pc   = pc;
       req_hist = hist;
-      update = (i < 2 * Depth) ? make_update(pc, hist, SqCfiInd, random_pc(), 1'b1, meta) : '0;
+      update   = (i < 2 * Depth) ? make_update(pc, hist, SqCfiInd, random_pc(), 1'b1, meta) : '0;
       step();
     end
     idle();
@@ -677,15 +686,15 @@ module tb_ind;
       fail($sformatf("full queue dropped %0d updates, expected %0d", dropped - drops_before, Depth
            ));
     end
-    // Each queued write waits UpdMaxWait cycles after its push and then takes the bank for one read
-    if (refused - refused_before != Depth || refuse_log.size() == 0 ||
-        refuse_log[0] - start != Cfg.UpdMaxWait + 1) begin
+    // Each queued write waits UpdMaxWait cycles after its push, then holds the prediction a cycle
+    if (held - held_before != Depth || hold_log.size() == 0 ||
+        hold_log[0] - start != Cfg.UpdMaxWait + 1) begin
       fail($sformatf(
-           "table %0d bank %0d: refused %0d reads, first %0d cycles after the first push",
+           "table %0d bank %0d: held %0d reads, first %0d cycles after the first push",
            t,
            bank,
-           refused - refused_before,
-           refuse_log.size() ? int'(refuse_log[0] - start) : -1
+           held - held_before,
+           hold_log.size() ? int'(hold_log[0] - start) : -1
            ));
     end
     drain();
@@ -702,7 +711,7 @@ module tb_ind;
     for (int i = 0; i < Depth + 1; i++) begin
       meta.provider = 2'(i % Tables + 1);
       meta.ctr = 2'd1;
-      req_valid = 1'b1;
+      req_want = 1'b1;
       req_pc = pc_pool[1];
       req_hist = hist_pool[1];
       update = make_update(pc_pool[1], hist_pool[1], SqCfiInd, random_pc(), 1'b0, meta);
@@ -726,13 +735,13 @@ module tb_ind;
                               output logic right);
     sq_ind_meta_t meta;
     sq_vaddr_t guess;
-    enable = 1'b1;
-    update = '0;
-    req_valid = 1'b1;
-    req_pc = pc;
+    enable   = 1'b1;
+    update   = '0;
+    req_want = 1'b1;
+    req_pc   = pc;
     req_hist = hist;
     step();
-    req_valid = 1'b0;
+    req_want = 1'b0;
     #2;
     guess  = resp_hit ? resp_target : btb_target;
     meta   = resp_meta;
@@ -856,7 +865,7 @@ module tb_ind;
       meta.ctr = 2'($urandom);
       meta.free = 3'($urandom);
       enable = 1'b1;
-      req_valid = 1'b1;
+      req_want = 1'b1;
       req_pc = ($urandom_range(1) != 0) ? dispatch_pc : random_pc();
       req_hist = op_hist[$urandom_range(ProgramOps-1)];
       upd = make_update(random_pc(), random_hist(), kind, random_pc(), $urandom_range(1), meta);
@@ -895,9 +904,9 @@ module tb_ind;
     req_hist = '0;
     new_pools();
 
-    // Access in the first cycle after reset: the sweep refuses reads and drops updates
+    // Access in the first cycle after reset: the sweep answers no read and drops updates
     do_reset(3);
-    req_valid = 1'b1;
+    req_want = 1'b1;
     req_pc = pc_pool[0];
     req_hist = hist_pool[0];
     update = make_update(
@@ -928,7 +937,7 @@ module tb_ind;
     random_traffic(RandomCycles, 60);
     drain();
 
-    // Full queue and bank steal, per table, and the shared target slots
+    // Full queue and aged holds, per table, and the shared target slots
     for (int t = 0; t < Tables; t++) full_queue(t);
     slot_pressure();
 
@@ -948,8 +957,8 @@ module tb_ind;
     drain();
 
     $display(
-        "reads %0d, hits %0d, writes %0d (targets kept %0d), sent %0d, dropped %0d (%0d without a slot), refused %0d",
-        checked_reads, hits_seen, writes_landed, target_kept, sent, dropped, slot_drops, refused);
+        "reads %0d, hits %0d, writes %0d (targets kept %0d), sent %0d, dropped %0d (%0d without a slot), held %0d",
+        checked_reads, hits_seen, writes_landed, target_kept, sent, dropped, slot_drops, held);
     $display(
         "rules: none %0d, settled %0d, raise %0d, lower %0d, replace %0d, allocate %0d, full %0d",
         rule_count[0], rule_count[1], rule_count[2], rule_count[3], rule_count[4], rule_count[5],
@@ -957,7 +966,7 @@ module tb_ind;
     for (int r = 0; r < 7; r++) begin
       if (rule_count[r] == 0) fail($sformatf("update rule %0d never exercised", r));
     end
-    if (hits_seen == 0 || target_kept == 0 || refused == 0 || slot_drops == 0) begin
+    if (hits_seen == 0 || target_kept == 0 || held == 0 || slot_drops == 0) begin
       fail("coverage hole");
     end
     if (errors != 0) $fatal(1, "tb_ind: %0d errors", errors);

@@ -113,6 +113,7 @@ module tb_pd_align_env
   int unsigned cov_rule_jump;
   int unsigned cov_rule_false_hit;
   int unsigned cov_rule_target;
+  int unsigned cov_rule_ras;
   int unsigned cov_rule_cut;
   int unsigned cov_multi_cycle;
   int unsigned cov_partial_kill;
@@ -435,6 +436,22 @@ module tb_pd_align_env
         third_slot++;
       end
     end
+    // Now and then the predicted kind at a taken end asks for another return-stack action
+    if (taken && chance(15)) begin
+      for (int s = 0; s < 2; s++) begin
+        if (p_pred.slots[s].valid && int'(p_pred.slots[s].offset) == end_slot) begin
+          unique case (p_pred.slots[s].kind)
+            SqCfiJump: p_pred.slots[s].kind = SqCfiCall;
+            SqCfiCall: p_pred.slots[s].kind = SqCfiJump;
+            SqCfiRet: p_pred.slots[s].kind = SqCfiInd;
+            SqCfiInd: p_pred.slots[s].kind = SqCfiRet;
+            SqCfiIndCall: p_pred.slots[s].kind = SqCfiInd;
+            SqCfiRetCall: p_pred.slots[s].kind = SqCfiRet;
+            default: ;
+          endcase
+        end
+      end
+    end
     p_next = taken ? target : fall_through(p_start, end_slot);
     d_next_pc = p_next;
     p_valid = 1'b1;
@@ -571,6 +588,25 @@ module tb_pd_align_env
 
     e_pd_valid = (final_end != pred_end) || (final_taken != p_pred.taken) ||
         (final_taken && final_target != p_next);
+
+    // A taken end whose return-stack action differs from the predicted slot's is redirected too
+    if (p_pred.taken) begin
+      sq_cfi_e pd_kind;
+      sq_cfi_e pred_kind;
+      pd_kind   = SqCfiNone;
+      pred_kind = SqCfiNone;
+      for (int i = 0; i < int'(scan_count); i++) begin
+        if (int'(scan_list[i].slot) == pred_end) pd_kind = scan_list[i].kind;
+      end
+      for (int s = 0; s < 2; s++) begin
+        if (p_pred.slots[s].valid && int'(p_pred.slots[s].offset) == pred_end)
+          pred_kind = p_pred.slots[s].kind;
+      end
+      if (sq_ras_op(pd_kind) != sq_ras_op(pred_kind)) begin
+        if (!e_pd_valid) cov_rule_ras++;
+        e_pd_valid = 1'b1;
+      end
+    end
     e_pd_taken = final_taken;
     e_pd_end = sq_hw_t'(final_end);
     e_pd_target = final_taken ? final_target : fall_through(p_start, final_end);
@@ -984,6 +1020,7 @@ module tb_pd_align_env
     require("redirect to an unpredicted jump", cov_rule_jump);
     require("redirect after a false hit", cov_rule_false_hit);
     require("redirect to a corrected target", cov_rule_target);
+    require("redirect for a return-stack action alone", cov_rule_ras);
     require("block cut after its second branch", cov_rule_cut);
     require("block over several cycles", cov_multi_cycle);
     require("back-end redirect into the block in F3", cov_partial_kill);

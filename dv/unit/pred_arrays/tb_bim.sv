@@ -14,7 +14,7 @@ module tb_bim;
   localparam int unsigned RowBits = IndexBits - BankBits;
   localparam int unsigned Rows = Cfg.BimRows / Banks;
   localparam int unsigned Depth = Cfg.UpdQueueDepth;
-  localparam int unsigned StealLatency = Cfg.UpdMaxWait + 1;
+  localparam int unsigned HoldLatency = Cfg.UpdMaxWait + 1;
 
   typedef logic [Halfwords-1:0] counter_row_t;
 
@@ -22,7 +22,9 @@ module tb_bim;
   logic clk;
   logic rst_n;
   logic enable;
+  logic req_want;
   logic req_valid;
+  logic aged;
   sq_vaddr_t req_pc;
   logic resp_valid;
   counter_row_t resp_p;
@@ -44,8 +46,12 @@ module tb_bim;
       .resp_h_o    (resp_h),
       .update_i    (update),
       .drop_o      (drop),
-      .busy_o      (busy)
+      .busy_o      (busy),
+      .aged_o      (aged)
   );
+
+  // Like the BPU, the testbench makes no prediction read while an update is aged
+  assign req_valid = req_want && !aged;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -94,10 +100,10 @@ module tb_bim;
   int unsigned landed;
   int unsigned p_flips;
   int unsigned dropped;
-  int unsigned refused;
+  int unsigned held;
   int unsigned checked_reads;
   int unsigned taken_bits_seen;
-  int unsigned refuse_log[$];
+  int unsigned hold_log[$];
   int unsigned land_log[$];
   int unsigned sweep_cycles;
 
@@ -316,12 +322,16 @@ module tb_bim;
         end
       end
 
-      // Read issued in this cycle
+      // Read issued in this cycle. An aged update holds the read, and a held cycle always issues.
       exp_read  = req_valid;
-      exp_valid = req_valid && enable && !busy && !bank_update[req_pc[PacketBits+:BankBits]];
-      if (req_valid && enable && !busy && !exp_valid) begin
-        refused++;
-        refuse_log.push_back(cycle);
+      exp_valid = req_valid && enable && !busy;
+      if (exp_valid && bank_update[req_pc[PacketBits+:BankBits]]) begin
+        fail("update on the bank of a prediction read");
+      end
+      if (req_want && aged) begin
+        held++;
+        hold_log.push_back(cycle);
+        if (bank_update == '0) fail("prediction held with no update issued");
       end
       exp_p = get_p(row_of(req_pc));
       exp_h = get_h(row_of(req_pc));
@@ -350,8 +360,8 @@ module tb_bim;
 
   // Drivers
   task automatic idle();
-    req_valid = 1'b0;
-    update = '0;
+    req_want = 1'b0;
+    update   = '0;
   endtask
 
   task automatic step();
@@ -389,10 +399,10 @@ module tb_bim;
     int bank;
     bank = one_bank ? int'($urandom_range(Banks - 1)) : -1;
     for (int unsigned i = 0; i < cycles; i++) begin
-      req_valid = $urandom_range(99) < 80;
-      req_pc = random_pc(bank);
-      enable = $urandom_range(99) != 0;
-      update = '0;
+      req_want = $urandom_range(99) < 80;
+      req_pc   = random_pc(bank);
+      enable   = $urandom_range(99) != 0;
+      update   = '0;
       if ($urandom_range(99) < update_pct) begin
         update = random_update((one_bank && $urandom_range(1) == 0) ? bank : -1, 1'b0);
       end
@@ -404,7 +414,7 @@ module tb_bim;
   task automatic read_all();
     enable = 1'b1;
     for (int unsigned row = 0; row < Cfg.BimRows; row++) begin
-      req_valid = 1'b1;
+      req_want = 1'b1;
       req_pc = upper_pool[0];
       req_pc[PacketBits+:IndexBits] = IndexBits'(row);
       step();
@@ -413,35 +423,36 @@ module tb_bim;
     step();
   endtask
 
-  // Read and write phases each wait their full time behind reads of the bank
-  task automatic steal_test();
+  // An update behind reads of its bank holds the prediction once it has waited, for its read and,
+  // still aged, for its write two cycles later
+  task automatic hold_test();
     int unsigned bank;
     int unsigned start;
-    int unsigned refused_before;
+    int unsigned held_before;
     drain();
     bank = $urandom_range(Banks - 1);
     enable = 1'b1;
-    req_valid = 1'b1;
+    req_want = 1'b1;
     req_pc = random_pc(int'(bank));
     update = random_update(int'(bank), 1'b1);
-    refused_before = refused;
-    refuse_log.delete();
+    held_before = held;
+    hold_log.delete();
     land_log.delete();
     step();
     start  = cycle;
     update = '0;
-    repeat (2 * StealLatency + 4) step();
+    repeat (2 * HoldLatency + 4) step();
     idle();
-    if (land_log.size() != 1 || land_log[0] != start + 2 * StealLatency + 1) begin
+    if (land_log.size() != 1 || land_log[0] != start + HoldLatency + 2) begin
       fail($sformatf(
            "update behind reads of its bank landed %0d times, first after %0d cycles",
            land_log.size(),
            (land_log.size() > 0) ? land_log[0] - start : 0
            ));
     end
-    if (refuse_log.size() != 2 || refuse_log[0] != start + StealLatency ||
-        refuse_log[1] != land_log[0]) begin
-      fail("read-modify-write did not refuse exactly its two stolen predictions");
+    if (hold_log.size() != 2 || hold_log[0] != start + HoldLatency ||
+        hold_log[1] != land_log[0]) begin
+      fail("read-modify-write did not hold exactly two predictions, at its read and its write");
     end
     drain();
   endtask
@@ -452,7 +463,7 @@ module tb_bim;
     drain();
     bank = $urandom_range(Banks - 1);
     enable = 1'b1;
-    req_valid = 1'b1;
+    req_want = 1'b1;
     req_pc = random_pc(int'(bank));
     dropped_before = dropped;
     for (int unsigned i = 0; i <= Depth; i++) begin
@@ -468,7 +479,7 @@ module tb_bim;
            Depth
            ));
     end
-    repeat (2 * Depth * (StealLatency + 1) + 4) step();
+    repeat (2 * Depth * (HoldLatency + 1) + 4) step();
     idle();
     if (pending_total() != 0) fail("queued updates did not land behind a busy bank");
   endtask
@@ -483,7 +494,7 @@ module tb_bim;
     busy_bank = $urandom_range(Banks - 1);
     free_bank = (busy_bank + 1) % Banks;
     enable = 1'b1;
-    req_valid = 1'b1;
+    req_want = 1'b1;
     req_pc = random_pc(int'(busy_bank));
     land_log.delete();
     start = cycle + 1;
@@ -492,16 +503,16 @@ module tb_bim;
       step();
     end
     update = '0;
-    repeat (StealLatency) step();
-    if (land_log.size() == 0 || land_log[0] >= start + StealLatency) begin
+    repeat (HoldLatency) step();
+    if (land_log.size() == 0 || land_log[0] >= start + HoldLatency) begin
       fail($sformatf("update for a free bank waited behind %0d older ones", Depth - 1));
     end
     idle();
     drain();
   endtask
 
-  // Behind older updates of one blocked row, the youngest entry (another row) steals its bank
-  // after waiting its full time, while the older ones of the row wait their turn
+  // Older updates of one row and a youngest one of another row, all behind reads of their bank.
+  // Once aged they hold the prediction until every one has landed, one bank access per held cycle.
   task automatic aged_youngest_test();
     int unsigned bank;
     int unsigned start;
@@ -510,12 +521,13 @@ module tb_bim;
     drain();
     bank = $urandom_range(Banks - 1);
     enable = 1'b1;
-    req_valid = 1'b1;
+    req_want = 1'b1;
     req_pc = random_pc(int'(bank));
     blocked = random_update(int'(bank), 1'b1);
     youngest = random_update(int'(bank), 1'b1);
     while (row_of(youngest.pc) == row_of(blocked.pc)) youngest = random_update(int'(bank), 1'b1);
-    refuse_log.delete();
+    hold_log.delete();
+    land_log.delete();
     for (int unsigned i = 0; i + 1 < Depth; i++) begin
       update = blocked;
       step();
@@ -524,10 +536,12 @@ module tb_bim;
     step();
     start  = cycle;
     update = '0;
-    repeat (StealLatency + 2) step();
-    if (!(start + StealLatency inside {refuse_log})) begin
-      fail($sformatf(
-           "youngest update did not take its bank %0d cycles after it was queued", StealLatency));
+    repeat (HoldLatency + 3 * Depth + 2) step();
+    if (land_log.size() != Depth || pending_total() != 0) begin
+      fail($sformatf("%0d of %0d aged updates landed behind reads", land_log.size(), Depth));
+    end
+    if (hold_log.size() != 2 * Depth) begin
+      fail($sformatf("%0d predictions held for %0d read-modify-writes", hold_log.size(), Depth));
     end
     idle();
     drain();
@@ -535,14 +549,14 @@ module tb_bim;
 
   // A loop through consecutive packets: prediction reads packet k while the update of packet k
   // enters the queue. Every update changes its row, and the queue must take one per cycle with no
-  // drop and no refused prediction, because its read and write fall in banks that prediction leaves
+  // drop and no held prediction, because its read and write fall in banks that prediction leaves
   // free.
   task automatic stream_test(input int unsigned blocks);
     sq_vaddr_t base;
     sq_vaddr_t pc;
     sq_pred_update_t upd;
     int unsigned dropped_before;
-    int unsigned refused_before;
+    int unsigned held_before;
     int unsigned landed_before;
     int unsigned first;
     drain();
@@ -552,7 +566,7 @@ module tb_bim;
     enable = 1'b1;
     land_log.delete();
     dropped_before = dropped;
-    refused_before = refused;
+    held_before = held;
     landed_before = landed;
     first = cycle + 1;
     for (int unsigned block = 0; block < blocks; block++) begin
@@ -565,19 +579,19 @@ module tb_bim;
       upd.pd.cfi[0].kind = SqCfiBranch;
       upd.br_taken[0] = $urandom_range(1);
       upd.end_offset = sq_hw_t'(Halfwords - 1);
-      req_valid = 1'b1;
+      req_want = 1'b1;
       req_pc = pc;
       update = upd;
       step();
     end
     idle();
     drain();
-    if (dropped != dropped_before || refused != refused_before) begin
+    if (dropped != dropped_before || held != held_before) begin
       fail($sformatf(
-           "stream of %0d updates: %0d dropped, %0d predictions refused",
+           "stream of %0d updates: %0d dropped, %0d predictions held",
            blocks,
            dropped - dropped_before,
-           refused - refused_before
+           held - held_before
            ));
     end
     if (landed - landed_before != blocks || land_log.size() != blocks) begin
@@ -630,16 +644,16 @@ module tb_bim;
 
     do_reset(3);
     for (int unsigned i = 0; i < 20; i++) begin
-      req_valid = 1'b1;
-      req_pc = random_pc(-1);
-      update = random_update(-1, 1'b1);
+      req_want = 1'b1;
+      req_pc   = random_pc(-1);
+      update   = random_update(-1, 1'b1);
       step();
     end
     wait_sweep();
     if (dropped == 0) fail("no update dropped during the sweep");
     read_all();
 
-    for (int unsigned i = 0; i < 8; i++) steal_test();
+    for (int unsigned i = 0; i < 8; i++) hold_test();
     for (int unsigned i = 0; i < 4; i++) drop_test();
     for (int unsigned i = 0; i < 4; i++) youngest_test();
     for (int unsigned i = 0; i < 4; i++) aged_youngest_test();
@@ -667,10 +681,10 @@ module tb_bim;
     read_all();
 
     $display(
-        "tb_bim: small %0d, %0d updates sent, %0d filtered, %0d landed (%0d with P flips), %0d dropped, %0d reads checked (%0d P bits set), %0d refused",
-        Small, sent, filtered, landed, p_flips, dropped, checked_reads, taken_bits_seen, refused);
+        "tb_bim: small %0d, %0d updates sent, %0d filtered, %0d landed (%0d with P flips), %0d dropped, %0d reads checked (%0d P bits set), %0d held",
+        Small, sent, filtered, landed, p_flips, dropped, checked_reads, taken_bits_seen, held);
     if (errors != 0 || landed == 0 || p_flips == 0 || filtered == 0 || taken_bits_seen == 0 ||
-        refused == 0) begin
+        held == 0) begin
       $error("tb_bim FAILED with %0d errors", errors);
       $fatal(1);
     end

@@ -16,13 +16,15 @@ module tb_btb;
   localparam int unsigned Rows = Cfg.BtbSets / Banks;
   localparam int unsigned TagLsb = PacketBits + SetBits;
   localparam int unsigned Depth = Cfg.UpdQueueDepth;
-  localparam int unsigned StealLatency = Cfg.UpdMaxWait + 1;
+  localparam int unsigned HoldLatency = Cfg.UpdMaxWait + 1;
 
   // DUT
   logic clk;
   logic rst_n;
   logic enable;
+  logic req_want;
   logic req_valid;
+  logic aged;
   sq_vaddr_t req_pc;
   logic resp_valid;
   logic resp_hit;
@@ -46,8 +48,12 @@ module tb_btb;
       .resp_entry_o(resp_entry),
       .update_i    (update),
       .drop_o      (drop),
-      .busy_o      (busy)
+      .busy_o      (busy),
+      .aged_o      (aged)
   );
+
+  // Like the BPU, the testbench makes no prediction read while an update is aged
+  assign req_valid = req_want && !aged;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -85,11 +91,11 @@ module tb_btb;
   int unsigned sent;
   int unsigned landed;
   int unsigned dropped;
-  int unsigned refused;
+  int unsigned held;
   int unsigned hits;
   int unsigned checked_reads;
   int unsigned last_land_cycle;
-  int unsigned last_refuse_cycle;
+  int unsigned last_hold_cycle;
   int unsigned land_log[$];
   int unsigned sweep_cycles;
 
@@ -390,10 +396,14 @@ module tb_btb;
 
       // Read issued in this cycle
       exp_read  = req_valid;
-      exp_valid = req_valid && enable && !busy && !bank_written[req_pc[PacketBits+:BankBits]];
-      if (req_valid && enable && !busy && !exp_valid) begin
-        refused++;
-        last_refuse_cycle = cycle;
+      exp_valid = req_valid && enable && !busy;
+      if (exp_valid && bank_written[req_pc[PacketBits+:BankBits]]) begin
+        fail("update on the bank of a prediction read");
+      end
+      if (req_want && aged) begin
+        if (bank_written == '0) fail("prediction held with no update issued");
+        held++;
+        last_hold_cycle = cycle;
       end
       ref_lookup(req_pc, exp_hit, exp_way, exp_entry);
       exp_pc = req_pc;
@@ -418,8 +428,8 @@ module tb_btb;
 
   // Drivers
   task automatic idle();
-    req_valid = 1'b0;
-    update = '0;
+    req_want = 1'b0;
+    update   = '0;
   endtask
 
   task automatic step();
@@ -457,10 +467,10 @@ module tb_btb;
     int bank;
     bank = one_bank ? int'($urandom_range(Banks - 1)) : -1;
     for (int unsigned i = 0; i < cycles; i++) begin
-      req_valid = $urandom_range(99) < 80;
-      req_pc = random_pc(bank);
-      enable = $urandom_range(99) != 0;
-      update = '0;
+      req_want = $urandom_range(99) < 80;
+      req_pc   = random_pc(bank);
+      enable   = $urandom_range(99) != 0;
+      update   = '0;
       if ($urandom_range(99) < update_pct) begin
         update = random_update((one_bank && $urandom_range(1) == 0) ? bank : -1, 1'b0);
       end
@@ -474,7 +484,7 @@ module tb_btb;
     enable = 1'b1;
     for (int unsigned set = 0; set < Cfg.BtbSets; set++) begin
       for (int unsigned upper = 0; upper < 4; upper++) begin
-        req_valid = 1'b1;
+        req_want = 1'b1;
         req_pc = upper_pool[upper];
         req_pc[PacketBits+:SetBits] = SetBits'(set);
         req_pc[PacketBits-1:0] = '0;
@@ -485,29 +495,30 @@ module tb_btb;
     step();
   endtask
 
-  task automatic steal_test();
+  // An update behind reads of its bank holds one prediction once it has waited
+  task automatic hold_test();
     int unsigned bank;
     int unsigned start;
-    int unsigned refused_before;
+    int unsigned held_before;
     sq_vaddr_t   pred_pc;
     drain();
     bank = $urandom_range(Banks - 1);
     pred_pc = random_pc(int'(bank));
     enable = 1'b1;
-    req_valid = 1'b1;
+    req_want = 1'b1;
     req_pc = pred_pc;
     update = random_update(int'(bank), 1'b1);
-    refused_before = refused;
+    held_before = held;
     step();
     start  = cycle;
     update = '0;
-    repeat (StealLatency + 4) step();
+    repeat (HoldLatency + 4) step();
     idle();
-    if (last_land_cycle != start + StealLatency) begin
+    if (last_land_cycle != start + HoldLatency) begin
       fail($sformatf("update waited %0d cycles behind reads of its bank", last_land_cycle - start));
     end
-    if (refused != refused_before + 1 || last_refuse_cycle != last_land_cycle) begin
-      fail("stolen cycle did not refuse exactly one prediction");
+    if (held != held_before + 1 || last_hold_cycle != last_land_cycle) begin
+      fail("aged update did not hold exactly one prediction");
     end
     drain();
   endtask
@@ -518,7 +529,7 @@ module tb_btb;
     drain();
     bank = $urandom_range(Banks - 1);
     enable = 1'b1;
-    req_valid = 1'b1;
+    req_want = 1'b1;
     req_pc = random_pc(int'(bank));
     dropped_before = dropped;
     for (int unsigned i = 0; i <= Depth; i++) begin
@@ -534,20 +545,20 @@ module tb_btb;
            Depth
            ));
     end
-    repeat (Depth * StealLatency + 4) step();
+    repeat (Depth * HoldLatency + 4) step();
     idle();
     if (pending_total() != 0) fail("queued updates did not land behind a busy bank");
   endtask
 
   // A loop through consecutive packets: prediction reads packet k while the entry of packet k
-  // enters the queue. The queue must write one entry per cycle with no drop and no refused
+  // enters the queue. The queue must write one entry per cycle with no drop and no held
   // prediction, because each write falls in a bank that prediction leaves free.
   task automatic stream_test(input int unsigned blocks);
     sq_vaddr_t base;
     sq_vaddr_t pc;
     sq_pred_update_t upd;
     int unsigned dropped_before;
-    int unsigned refused_before;
+    int unsigned held_before;
     int unsigned landed_before;
     int unsigned first;
     drain();
@@ -556,7 +567,7 @@ module tb_btb;
     enable = 1'b1;
     land_log.delete();
     dropped_before = dropped;
-    refused_before = refused;
+    held_before = held;
     landed_before = landed;
     first = cycle + 1;
     for (int unsigned block = 0; block < blocks; block++) begin
@@ -564,19 +575,19 @@ module tb_btb;
       upd = random_update(-1, 1'b1);
       upd.pc = pc;
       upd.meta.btb.hit = 1'b0;
-      req_valid = 1'b1;
+      req_want = 1'b1;
       req_pc = pc;
       update = upd;
       step();
     end
     idle();
     drain();
-    if (dropped != dropped_before || refused != refused_before) begin
+    if (dropped != dropped_before || held != held_before) begin
       fail($sformatf(
-           "stream of %0d updates: %0d dropped, %0d predictions refused",
+           "stream of %0d updates: %0d dropped, %0d predictions held",
            blocks,
            dropped - dropped_before,
-           refused - refused_before
+           held - held_before
            ));
     end
     if (landed - landed_before != blocks || land_log.size() != blocks) begin
@@ -610,12 +621,12 @@ module tb_btb;
     req_pc   = '0;
     idle();
 
-    // Sweep after power-up, with requests and updates refused
+    // Sweep after power-up, with no read answered and updates dropped
     do_reset(3);
     for (int unsigned i = 0; i < 20; i++) begin
-      req_valid = 1'b1;
-      req_pc = random_pc(-1);
-      update = random_update(-1, 1'b1);
+      req_want = 1'b1;
+      req_pc   = random_pc(-1);
+      update   = random_update(-1, 1'b1);
       step();
     end
     wait_sweep();
@@ -623,7 +634,7 @@ module tb_btb;
     read_all();
 
     // Corner cases
-    for (int unsigned i = 0; i < 8; i++) steal_test();
+    for (int unsigned i = 0; i < 8; i++) hold_test();
     for (int unsigned i = 0; i < 4; i++) drop_test();
     for (int unsigned i = 0; i < 4; i++) stream_test(64 + 16 * i);
 
@@ -649,9 +660,9 @@ module tb_btb;
     read_all();
 
     $display(
-        "tb_btb: small %0d, %0d updates sent, %0d landed, %0d dropped, %0d reads checked (%0d hits), %0d refused",
-        Small, sent, landed, dropped, checked_reads, hits, refused);
-    if (errors != 0 || landed == 0 || hits == 0 || refused == 0) begin
+        "tb_btb: small %0d, %0d updates sent, %0d landed, %0d dropped, %0d reads checked (%0d hits), %0d held",
+        Small, sent, landed, dropped, checked_reads, hits, held);
+    if (errors != 0 || landed == 0 || hits == 0 || held == 0) begin
       $error("tb_btb FAILED with %0d errors", errors);
       $fatal(1);
     end

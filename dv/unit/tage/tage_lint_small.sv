@@ -14,7 +14,8 @@ module tage_lint_small
     output sq_tage_meta_t         resp_meta_o,
     input  sq_pred_update_t       update_i,
     output logic                  drop_o,
-    output logic                  busy_o
+    output logic                  busy_o,
+    output logic                  aged_o
 );
 
   sq_tage #(
@@ -32,7 +33,8 @@ module tage_lint_small
       .resp_meta_o (resp_meta_o),
       .update_i    (update_i),
       .drop_o      (drop_o),
-      .busy_o      (busy_o)
+      .busy_o      (busy_o),
+      .aged_o      (aged_o)
   );
 
 endmodule

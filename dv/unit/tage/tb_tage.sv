@@ -31,7 +31,9 @@ module tb_tage;
   logic clk;
   logic rst_n;
   logic enable;
+  logic req_want;
   logic req_valid;
+  logic aged;
   sq_vaddr_t req_pc;
   sq_hist_cp_t req_hist;
   logic resp_valid;
@@ -57,8 +59,12 @@ module tb_tage;
       .resp_meta_o (resp_meta),
       .update_i    (update),
       .drop_o      (drop),
-      .busy_o      (busy)
+      .busy_o      (busy),
+      .aged_o      (aged)
   );
+
+  // Like the BPU, the testbench makes no prediction read while an update is aged
+  assign req_valid = req_want && !aged;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -141,8 +147,8 @@ module tb_tage;
   int unsigned checked_resp;
   int unsigned resp_hits[Tables];
   int unsigned used_alt_seen;
-  int unsigned refused;
-  int unsigned refuse_log[$];
+  int unsigned held;
+  int unsigned hold_log[$];
   int unsigned land_log[$];
   int unsigned drop_log[$];
   int unsigned landed;
@@ -255,7 +261,7 @@ module tb_tage;
       meta.taken = base;
     end
     for (int tbl = 0; tbl < Tables; tbl++) begin
-      meta.free[tbl] = !answers[tbl].answered || !answers[tbl].useful[slot];
+      meta.free[tbl] = answers[tbl].answered && !answers[tbl].useful[slot];
     end
     return meta;
   endfunction
@@ -521,19 +527,21 @@ module tb_tage;
         end
       end
 
-      // Read of this cycle
+      // Read of this cycle: every table answers, and an aged update holds the read instead
+      if (req_want && aged) begin
+        held++;
+        hold_log.push_back(cycle);
+      end
+      if (resp_valid && dut.table_valid != '1) fail("prediction saw a partial read");
       exp_resp = req_valid && enable && !busy;
       if (exp_resp) begin
         for (int tbl = 0; tbl < Tables; tbl++) begin
           int unsigned bank;
-          logic answered;
           bank = model_index(tbl, req_pc, req_hist) % Banks;
-          answered = !bank_update[tbl][bank];
-          if (!answered) begin
-            refused++;
-            refuse_log.push_back(cycle);
+          if (bank_update[tbl][bank]) begin
+            fail($sformatf("update on table %0d bank %0d under a prediction read", tbl, bank));
           end
-          exp_answers[tbl] = read_table(tbl, req_pc, req_hist, answered);
+          exp_answers[tbl] = read_table(tbl, req_pc, req_hist, 1'b1);
         end
       end else begin
         for (int tbl = 0; tbl < Tables; tbl++) begin
@@ -685,7 +693,7 @@ module tb_tage;
 
   // Drivers
   task automatic idle();
-    req_valid = 1'b0;
+    req_want = 1'b0;
     update = '0;
     base_taken = 2'($urandom);
   endtask
@@ -721,8 +729,8 @@ module tb_tage;
   endtask
 
   task automatic predict(input block_t block);
-    req_valid = 1'b1;
-    req_pc = block.pc;
+    req_want = 1'b1;
+    req_pc   = block.pc;
     req_hist = block.hist;
   endtask
 
@@ -734,7 +742,7 @@ module tb_tage;
         block.pc   = random_pc();
         block.hist = random_hist();
       end
-      req_valid = $urandom_range(99) < 85;
+      req_want = $urandom_range(99) < 85;
       enable = $urandom_range(49) != 0;
       req_pc = block.pc;
       req_hist = block.hist;
@@ -791,10 +799,10 @@ module tb_tage;
     return upd;
   endfunction
 
-  // An update behind predictions of its bank waits, then steals the bank once to read and once to
-  // write. The block has an entry in the table, so every prediction names that table as provider
-  // except the two whose bank was stolen.
-  task automatic steal_test(input int tbl);
+  // An update behind predictions of its bank waits MaxWait cycles, then holds the prediction for
+  // one cycle to read and, still aged, for one more to write. The block has an entry in the table,
+  // so every prediction that is made names that table as provider.
+  task automatic hold_test(input int tbl);
     block_t block;
     int unsigned start;
     int unsigned bank;
@@ -808,7 +816,7 @@ module tb_tage;
     enable = 1'b1;
     predict(block);
     update = provider_update(block, tbl);
-    refuse_log.delete();
+    hold_log.delete();
     land_log.delete();
     provided = 0;
     step();
@@ -819,30 +827,23 @@ module tb_tage;
       #3;
       // The response seen here answers the read that the checker counted last
       if (resp_valid) begin
-        logic refused_before;
-        refused_before = cycle inside {refuse_log};
         if (resp_meta[0].provider == 3'(tbl + 1)) provided++;
-        if (refused_before && resp_meta[0].provider == 3'(tbl + 1)) begin
-          fail("prediction hit in a table whose bank an update took");
-        end
-        if (!refused_before && resp_meta[0].provider < 3'(tbl + 1)) begin
-          fail("prediction missed an allocated entry");
-        end
+        if (resp_meta[0].provider < 3'(tbl + 1)) fail("prediction missed an allocated entry");
       end
       step();
     end
     idle();
     if (provided + 2 < 2 * MaxWait + 7)
       fail($sformatf("allocated entry provided %0d times", provided));
-    if (land_log.size() != 1) fail($sformatf("stolen update landed %0d times", land_log.size()));
-    if (refuse_log.size() != 2) begin
-      fail($sformatf("%0d predictions refused for one read-modify-write", refuse_log.size()));
-    end else if (refuse_log[0] < start + MaxWait || refuse_log[1] < refuse_log[0] + MaxWait ||
-                 refuse_log[1] != land_log[0]) begin
+    if (land_log.size() != 1) fail($sformatf("aged update landed %0d times", land_log.size()));
+    if (hold_log.size() != 2) begin
+      fail($sformatf("%0d predictions held for one read-modify-write", hold_log.size()));
+    end else if (hold_log[0] != start + MaxWait + 1 || hold_log[1] != hold_log[0] + 2 ||
+                 hold_log[1] != land_log[0]) begin
       fail($sformatf(
-           "steals at %0d and %0d, landing at %0d, update queued at %0d",
-           refuse_log[0],
-           refuse_log[1],
+           "holds at %0d and %0d, landing at %0d, update queued at %0d",
+           hold_log[0],
+           hold_log[1],
            land_log[0],
            start
            ));
@@ -863,18 +864,16 @@ module tb_tage;
     enable = 1'b1;
     predict(other);
     update = provider_update(block, tbl);
-    refuse_log.delete();
+    hold_log.delete();
     land_log.delete();
     step();
     start  = cycle;
     update = '0;
     repeat (6) step();
     idle();
-    if (land_log.size() != 1 || land_log[0] > start + 3 || refuse_log.size() != 0) begin
-      fail(
-          $sformatf(
-          "update on a free bank landed %0d times, %0d refusals", land_log.size(), refuse_log.size()
-          ));
+    if (land_log.size() != 1 || land_log[0] > start + 3 || hold_log.size() != 0) begin
+      fail($sformatf(
+           "update on a free bank landed %0d times, %0d holds", land_log.size(), hold_log.size()));
     end
     drain();
   endtask
@@ -956,7 +955,7 @@ module tb_tage;
     sweep_test();
 
     for (int tbl = 0; tbl < Tables; tbl++) begin
-      steal_test(tbl);
+      hold_test(tbl);
       free_bank_test(tbl);
       full_queue_test(tbl);
     end
@@ -992,10 +991,10 @@ module tb_tage;
              Small, checked_resp, hits_text, used_alt_seen);
     $display("tb_tage: %0d rows written (%0d trains, %0d with a matching tag, %0d allocations)",
              landed, trains_landed, trains_matched, allocs_landed);
-    $display("tb_tage: %0d useful clears, %0d dropped, %0d refused, %0d use-alt moves, %0d walks",
-             clears_landed, dropped, refused, use_alt_moves, age_walks);
+    $display("tb_tage: %0d useful clears, %0d dropped, %0d held, %0d use-alt moves, %0d walks",
+             clears_landed, dropped, held, use_alt_moves, age_walks);
     if (errors != 0 || checked_resp == 0 || used_alt_seen == 0 || trains_matched == 0 ||
-        allocs_landed == 0 || clears_landed == 0 || dropped == 0 || refused == 0 ||
+        allocs_landed == 0 || clears_landed == 0 || dropped == 0 || held == 0 ||
         use_alt_moves == 0 || age_walks == 0 || resp_hits[Tables-1] == 0) begin
       $error("tb_tage FAILED with %0d errors", errors);
       $fatal(1);

@@ -1,4 +1,5 @@
-// Unit testbench of the predictor update queue, with the testbench as the owning array
+// Unit testbench of the predictor update queue, with the testbench as the owning array. Like the
+// BPU, the owner makes no prediction read while the queue reports an aged entry.
 module tb_updq;
   import sq_pkg::*;
 
@@ -29,7 +30,8 @@ module tb_updq;
   logic push_drop;
   logic pred_valid;
   logic [BankBits-1:0] pred_bank;
-  logic pred_grant;
+  logic pred_read;
+  logic aged;
   logic [Banks-1:0] issue_valid;
   logic [Banks-1:0] issue_write;
   logic [Banks-1:0][RowBits-1:0] issue_row;
@@ -54,9 +56,9 @@ module tb_updq;
       .push_row_i   (push_row),
       .push_data_i  (push_data),
       .push_drop_o  (push_drop),
-      .pred_valid_i (pred_valid),
+      .pred_valid_i (pred_read),
       .pred_bank_i  (pred_bank),
-      .pred_grant_o (pred_grant),
+      .aged_o       (aged),
       .issue_valid_o(issue_valid),
       .issue_write_o(issue_write),
       .issue_row_o  (issue_row),
@@ -68,6 +70,8 @@ module tb_updq;
       .sweep_o      (sweep),
       .sweep_row_o  (sweep_row)
   );
+
+  assign pred_read = pred_valid && !aged;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -101,7 +105,7 @@ module tb_updq;
   int unsigned accepted;
   int unsigned dropped;
   int unsigned retired;
-  int unsigned stolen;
+  int unsigned held;
   int unsigned parallel;
   int unsigned sweep_cycles;
   int unsigned next_id;
@@ -141,11 +145,9 @@ module tb_updq;
         fail($sformatf("sweep took %0d cycles", sweep_cycles));
       end
 
-      // Bank use: the prediction's bank only for an aged update, which refuses the prediction
-      if (pred_valid && (issue_valid[pred_bank] == pred_grant)) begin
-        fail("grant does not match the use of the prediction's bank");
-      end
-      if (!pred_grant) stolen++;
+      // Bank use: never the bank of a prediction read, which an aged update holds off instead
+      if (pred_read && issue_valid[pred_bank]) fail("update issued on the prediction's bank");
+      if (pred_valid && aged) held++;
       if ($countones(issue_valid) > 1) parallel++;
 
       // Reads and writes of this cycle
@@ -297,14 +299,14 @@ module tb_updq;
   endtask
 
   // Updates to rotating banks, one per cycle, while prediction reads a bank that the queue's
-  // accesses of that cycle leave free: every update must be taken with no drop and no steal
+  // accesses of that cycle leave free: every update must be taken with no drop and no hold
   task automatic stream_test(input int unsigned blocks);
     int unsigned dropped_before;
-    int unsigned stolen_before;
+    int unsigned held_before;
     int unsigned first;
     drain_and_compare();
     dropped_before = dropped;
-    stolen_before  = stolen;
+    held_before = held;
     land_log.delete();
     first = cycle + 1;
     for (int unsigned block = 0; block < blocks; block++) begin
@@ -316,11 +318,9 @@ module tb_updq;
     end
     idle();
     drain_and_compare();
-    if (dropped != dropped_before || stolen != stolen_before) begin
+    if (dropped != dropped_before || held != held_before) begin
       fail($sformatf(
-           "stream: %0d dropped, %0d predictions refused",
-           dropped - dropped_before,
-           stolen - stolen_before
+           "stream: %0d dropped, %0d predictions held", dropped - dropped_before, held - held_before
            ));
     end
     if (land_log.size() != blocks) begin
@@ -339,14 +339,15 @@ module tb_updq;
     end
   endtask
 
-  // One update behind prediction reads of its bank every cycle takes the bank after waiting
-  task automatic steal_test();
+  // One update behind prediction reads of its bank every cycle holds them off once it has waited
+  // MaxWait cycles from its push. A read-modify-write is still aged at its write, two cycles later.
+  task automatic hold_test();
     int unsigned bank;
-    int unsigned stolen_before;
+    int unsigned held_before;
     int unsigned first;
     drain_and_compare();
     bank = $urandom_range(Banks - 1);
-    stolen_before = stolen;
+    held_before = held;
     land_log.delete();
     pred_valid = 1'b1;
     pred_bank  = BankBits'(bank);
@@ -355,11 +356,10 @@ module tb_updq;
     push_valid = 1'b0;
     first = cycle;
     repeat (LatencyBound) step();
-    if (stolen - stolen_before != (Rmw ? 2 : 1)) begin
-      fail($sformatf("%0d predictions refused for one update", stolen - stolen_before));
+    if (held - held_before != (Rmw ? 2 : 1)) begin
+      fail($sformatf("%0d predictions held for one update", held - held_before));
     end
-    if (land_log.size() != 1 || land_log[0] != first + (Rmw ? 2 * (MaxWait + 1) + 1 : MaxWait + 1))
-    begin
+    if (land_log.size() != 1 || land_log[0] != first + MaxWait + (Rmw ? 3 : 1)) begin
       fail($sformatf(
            "update behind reads of its bank landed %0d cycles after its push",
            (land_log.size() > 0) ? land_log[0] - first : 0
@@ -376,7 +376,7 @@ module tb_updq;
     idle();
     do_reset();
 
-    for (int unsigned i = 0; i < 4; i++) steal_test();
+    for (int unsigned i = 0; i < 4; i++) hold_test();
     for (int unsigned i = 0; i < 4; i++) stream_test(48 + 16 * i);
 
     random_traffic(RandomCycles / 4, 30, 2, 20);
@@ -394,9 +394,9 @@ module tb_updq;
     random_traffic(2000, 60, Rows, 50);
     drain_and_compare();
 
-    $display("tb_updq: rmw %0d, %0d accepted, %0d dropped, %0d retired, %0d refused, %0d parallel",
-             Rmw, accepted, dropped, retired, stolen, parallel);
-    if (errors != 0 || dropped == 0 || stolen == 0 || parallel == 0 || retired == 0) begin
+    $display("tb_updq: rmw %0d, %0d accepted, %0d dropped, %0d retired, %0d held, %0d parallel",
+             Rmw, accepted, dropped, retired, held, parallel);
+    if (errors != 0 || dropped == 0 || held == 0 || parallel == 0 || retired == 0) begin
       $error("tb_updq FAILED with %0d errors", errors);
       $fatal(1);
     end

@@ -1,5 +1,6 @@
 // Cycle-level model of the predictor update queue, compared with sq_pred_updq under random pushes
-// and prediction reads, then under one push per cycle to rotating banks
+// and prediction reads, then under one push per cycle to rotating banks. Like the BPU, the stimulus
+// makes no prediction read while the queue reports an aged entry.
 module tb;
   import sq_pkg::*;
 
@@ -42,7 +43,7 @@ module tb;
   logic push_drop;
   logic pred_valid;
   logic [BankBits-1:0] pred_bank;
-  logic pred_grant;
+  logic aged;
   logic [Banks-1:0] issue_valid;
   logic [Banks-1:0] issue_write;
   logic [Banks-1:0][RowBits-1:0] issue_row;
@@ -69,7 +70,7 @@ module tb;
       .push_drop_o  (push_drop),
       .pred_valid_i (pred_valid),
       .pred_bank_i  (pred_bank),
-      .pred_grant_o (pred_grant),
+      .aged_o       (aged),
       .issue_valid_o(issue_valid),
       .issue_write_o(issue_write),
       .issue_row_o  (issue_row),
@@ -92,7 +93,7 @@ module tb;
   int drops_seen;
   int drops_expected;
   int retired;
-  int steals;
+  int holds;
   int throughput_drops;
   bit sweeping;
   int sweep_next;
@@ -116,7 +117,7 @@ module tb;
   // One cycle of the model against the design's outputs of that cycle
   function automatic void step();
     int pick[Banks];
-    bit expect_grant = 1;
+    bit expect_aged = 0;
     bit full;
     bit expect_drop;
     int remove[$];
@@ -137,27 +138,23 @@ module tb;
       end
     end
 
-    // Each bank takes its oldest aged entry, else its oldest entry when prediction leaves it free
+    // An entry is aged once it has spent MaxWait cycles in the queue, reads included
+    foreach (queue[i]) begin
+      if (eligible(i) && queue[i].wait_cycles >= int'(MaxWait)) expect_aged = 1;
+    end
+    if (aged !== expect_aged) error($sformatf("aged %b, expected %0d", aged, expect_aged));
+    if (expect_aged) holds++;
+
+    // Each bank takes its oldest entry when prediction leaves it free
     for (int bank = 0; bank < Banks; bank++) begin
       int oldest = -1;
-      int aged = -1;
       foreach (queue[i]) begin
         if (queue[i].bank != bank || !eligible(i)) continue;
         if (oldest < 0) oldest = i;
-        if (aged < 0 && queue[i].wait_cycles >= int'(MaxWait)) aged = i;
       end
       pick[bank] = -1;
-      if (aged >= 0) begin
-        pick[bank] = aged;
-        if (pred_valid && pred_bank == bank) begin
-          expect_grant = 0;
-          steals++;
-        end
-      end else if (!(pred_valid && pred_bank == bank)) begin
-        pick[bank] = oldest;
-      end
+      if (!(pred_valid && pred_bank == bank)) pick[bank] = oldest;
     end
-    if (sweeping) expect_grant = 1;
 
     if (!sweeping) begin
       for (int bank = 0; bank < Banks; bank++) begin
@@ -192,8 +189,6 @@ module tb;
           else queue[pick[bank]].phase = ReadIssued;
         end
       end
-      if (pred_valid && pred_grant !== expect_grant)
-        error($sformatf("pred_grant %b, expected %0d", pred_grant, expect_grant));
     end
 
     if (count !== CountBits'(queue.size()))
@@ -291,6 +286,8 @@ module tb;
       end
       push_row  = RowBits'($urandom_range(0, (load == 2) ? 1 : Rows - 1));
       push_data = DataBits'($urandom());
+      // The owner holds its prediction read while an entry is aged
+      if (aged) pred_valid = 0;
       #1;
       sweep_step();
       step();
@@ -298,12 +295,12 @@ module tb;
       #1;
     end
 
-    if (steals == 0) error("no aged entry took the prediction's bank");
+    if (holds == 0) error("no entry aged");
     if (drops_expected == 0) error("the queue was never full");
     if (throughput_drops != 0)
       error($sformatf("%0d drops with one push per cycle to rotating banks", throughput_drops));
-    $display("UPDQ-MODEL: Rmw %0d: %0d retired, %0d drops (%0d expected), %0d steals, %0d errors",
-             Rmw, retired, drops_seen, drops_expected, steals, errors);
+    $display("UPDQ-MODEL: Rmw %0d: %0d retired, %0d drops (%0d expected), %0d holds, %0d errors",
+             Rmw, retired, drops_seen, drops_expected, holds, errors);
     if (errors != 0) $fatal(1, "UPDQ-MODEL: FAIL");
     $display("UPDQ-MODEL: PASS");
     $finish;
