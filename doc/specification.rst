@@ -68,11 +68,12 @@ configuration and the bus types.
    * - return stack
      - 32 entries
      - 16 entries
+   * - micro-op cache
+     - 2048 micro-ops, 64 sets x 4 ways of 8
+     - 512 micro-ops, 32 sets x 4 ways of 4
    * - virtual, physical address
      - 48, 56 bits
      - 48, 56 bits
-
-The micro-op cache (2048 and 512 micro-ops) is specified below as later work. Their configuration fields are already in ``sq_cfg_t``.
 
 Fetch blocks
 ------------
@@ -598,7 +599,7 @@ Targets and how they are measured
      - measured by
    * - delivery from the micro-op cache
      - at least 90 % of decode width over 10,000 cycles of loop code
-     - ``make test`` (loop programs), once the micro-op cache exists
+     - ``make test`` (loop programs)
    * - redirect penalty
      - 4 cycles on a micro-op cache hit, 8 on an instruction cache hit
      - ``make test`` (redirect timing in the back-end model)
@@ -619,17 +620,202 @@ are reported but do not carry the gshare ratio, because no history predicts them
 Loops whose blocks average fewer than 7.2 micro-ops cannot reach the delivery target at one block
 per cycle, because one block is delivered per cycle.
 
-Later work
-----------
+Micro-op cache
+--------------
 
-The micro-op cache with its inclusion rules is specified by the architecture plan and is not
-built yet. The rules below are part of their specification and
-come from the design review.
+The micro-op cache holds decoded blocks beside the instruction cache, so that a block it serves
+skips F2 to F4 and is written to the micro-op queue at the end of F1. Each line holds up to
+decode-width micro-ops of one block. A block of up to twice the decode width takes two lines, an
+even way and the odd way after it in the same set, and every way of a set is read together in F0,
+so one lookup delivers the whole block. A block that needs more than two lines is not installed.
 
-- A micro-op cache line stores the pre-decode summary of its block. On a hit it is written to the
-  FTQ entry and the pre-decode check is applied before the block's micro-ops are released.
-- A line records whether its block began with a pending first half, and a hit requires that to
-  equal the current pending state.
-- Every instruction-cache eviction and fence.i is applied to the fill buffer and to blocks between
-  the instruction-cache read and the fill, cancelling their fills.
-- Micro-ops of a block are released from the queue only after its S2 result.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - item
+     - large
+     - small
+   * - lines, micro-ops per line
+     - 256, 8
+     - 128, 4
+   * - sets x ways
+     - 64 x 4
+     - 32 x 4
+   * - set index
+     - PC bits 10 to 5
+     - PC bits 8 to 4
+   * - arrays
+     - one single-port SRAM per way
+     - one single-port SRAM per way
+
+The set index lies inside the page offset, so the index is the same for the virtual and the
+physical address. A line holds the tag, a flag that marks the second line of a block, a flag that
+says the block has a second line, the block's end offset, its pre-decode summary, its trailing
+first half (valid bit and 16 bits) and the micro-ops without their FTQ index. The tag is the
+physical page number, the PC bits between the set index and the page offset, the start halfword,
+and whether the block began with a pending first half. Valid bits, and for every line the
+instruction-cache way and the set-index bits that the micro-op cache set does not imply, are flops.
+
+Lookup and hit
+~~~~~~~~~~~~~~
+
+F0 reads every way of the block's set beside the ITLB search and the instruction-cache read. F1
+compares the stored tags with the ITLB's physical page of the block, its start halfword and the
+current pending state. The pending state is the one pre-decode would use for the block: a first
+half is pending when the previous block left one and the block starts at the following packet base
+with the next FTQ index. A line of a two-line block hits only together with its second line.
+A lookup hits when all of the following hold:
+
+- the micro-op cache is enabled (CTRL bit 6),
+- the translation of the block succeeded with execute permission,
+- a first line in the set has a matching tag, and its second line matches too if it has one,
+- the line's end offset is at or beyond the end that the pre-decode check gives for the block's
+  current prediction (described below).
+
+F1 decides only when the F2 register is empty, because the pending state of the block settles when
+the block before it leaves F2. Until then the block stays in F1 and both caches are read again
+each cycle. A hit then waits in F1 until F3 and F4 are empty, the queue has room for twice the
+decode width and it can hold one more block for its S2 result. A miss goes down the
+instruction-cache path in the same cycle, and only then may the instruction cache start a miss.
+
+Pre-decode check and pending half
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The stored summary lists the first two control-flow instructions from the block's start to its
+packet end and whether a third follows. That is everything pre-decode's check reads, so the check
+is repeated in F1 on the summary against the block's prediction. It gives the same final end,
+direction and target, and a mismatch raises the same pre-decode redirect, registered and sent to
+the arbiter one cycle after the hit leaves F1. A third instruction always lies after the second, so
+it is in range exactly when the predicted end is neither of the first two.
+
+The history check is repeated too. The conditional branches of the summary up to the predicted end
+are compared with the predicted conditional slots, in number and in the outcome of the last one.
+When only these differ, the redirect keeps the predicted end, direction and next PC, and serves to
+restore the history and the return stack. When the end matches, every control-flow instruction up
+to it is one of the first two, so the summary holds every branch that the check needs.
+
+A hit delivers the micro-ops whose last halfword is at or before the checked end, packed from lane
+0 with the second line behind the first. In the same cycle the summary is written to the block's
+FTQ entry, and the pending half is set from the line: it is pending after the block when the
+checked end is the packet's last halfword, not taken, and the line holds a trailing first half. The
+pending state that the hit replaced is kept, and an S2 override of the block restores it before the
+block is fetched again. For example, a block at 0x8000_00c0 that ends in a trailing first half at
+0x8000_00de lets the next block at 0x8000_00e0 hit only a line whose tag says it began with a
+pending half, and its first micro-op then has offset -1.
+
+Ordering and the S2 result
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A block from the micro-op cache never passes an older block. It leaves F1 only when F2, F3 and F4
+hold nothing, and the queue receives either the hit or the F4 row in a cycle, never both.
+
+Micro-ops of a block leave the queue only after the block's S2 result. S2 follows allocation by
+exactly two cycles and never stalls, so the queue tracks the last block that S2 reported or a
+redirect named, and a block written from a hit waits when it is one of the two blocks after it.
+Such a block stays at the tail of the queue and does not enter the head row until S2 reports it or
+a redirect names it. Two blocks can wait at once. A hit of a block that the FTQ bypassed to F0 is
+written at the end of F1 and released by S2 in the next cycle.
+
+A hit row is always written into the queue body, never straight into the head row, even when S2
+has already reported the block. Its micro-ops can enter the head row in the cycle after the write
+at the earliest. The hit is decided late in F1, and this rule keeps it off the head row refill and
+the read pointer. Rows from F4 still go straight into an empty head row.
+
+The micro-op cache keeps the last hit's FTQ index, start PC, summary and the end it was served
+with. When S2 overrides a block that waits in the queue and is that last hit, the summary is
+checked again against the final prediction and the override's target:
+
+- If the new end is not past the served end, the override keeps the block (the broadcast's
+  ``keep`` bit). The queue drops the block's micro-ops after the new end, the FTQ moves on past the
+  block, and a mismatch against the summary raises a pre-decode redirect in the next cycle. When
+  the end moved, the pending half after the block is cleared.
+- Otherwise the override squashes the block's micro-ops, the pending state that the hit replaced
+  is restored, and the FTQ fetches the block again from its start with the final prediction. Its
+  S2 result is then in, so it is released as soon as it is written.
+
+For example, a target block served to its packet end, whose S2 result predicts a taken branch at
+halfword 6, keeps its micro-ops up to halfword 6 and costs no refetch.
+
+Redirect penalty on a hit: the back-end redirect is sampled in cycle 0, the target is in S0 and F0
+in cycle 1, its hit is written to the queue at the end of F1 in cycle 2, released by its S2 result
+in cycle 3 and on the port in cycle 4. The limit is 4 cycles.
+
+Build mode and fill
+~~~~~~~~~~~~~~~~~~~
+
+A lookup miss puts fetch in build mode, and a hit ends it. In build mode only a block that starts at
+a predicted-taken target or a redirect target is looked up, and the others go down the
+instruction-cache path without a lookup, which leaves the port to the fills. Every block that goes
+down the instruction-cache path while the cache is enabled is a fill candidate, unless it faults.
+
+When such a block leaves F2 it leaves a build record with its physical page, start PC, pending
+state, checked end, summary, trailing first half and instruction-cache way. Two records cover the
+blocks in F3 and F4. The block's rows leave F4 in order, one line each. The first row is the one
+whose first micro-op is at the block's first offset (-1 with a pending half, else the start
+halfword). A row goes into the one-line fill buffer when the buffer is empty or written in the same
+cycle, and otherwise the block's fill is dropped. A block is not installed when it has no
+instruction, more than twice the decode width of instructions, or an edge instruction whose first
+half lies in the previous 64-byte line. A back-end redirect that names a block, or a squash of it,
+removes its record.
+
+The port takes one access per cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - rank
+     - access
+   * - 1
+     - lookup read of the block entering F0, or of the block that stays in F1
+   * - 2
+     - write of the fill buffer
+
+A block that waits in F1 for its hit to go gives a re-read to the fill buffer when the buffer holds
+a line, and then waits one more cycle before it reads again. It never gives up two re-reads in a
+row. Without this, a loop that hits on almost every block keeps the port busy, so the second line
+of a block in build mode stays in the buffer and the fills of the blocks after it are dropped. For
+example, a loop of four blocks at 0x8000_0080 to 0x8000_00e0 then misses on every fourth block for
+good, and delivers about two thirds of the decode width.
+
+A single-line block is written into an invalid way of its set, else into a pseudo-random way. The
+first line of a two-line block is written into an even way whose pair is invalid, else into a
+pseudo-random pair, and both valid bits of the pair are cleared. The second line is written into the
+odd way of that pair when the port is next free, and it sets both valid bits. A second line whose
+first was not written, or was cancelled meanwhile, is dropped, and the first stays invalid.
+
+Inclusion and fence.i
+~~~~~~~~~~~~~~~~~~~~~
+
+Every instruction-cache allocation reports the set and way it replaces, whether it was made for a
+demand miss or for a next-line prefetch. In that cycle every line
+whose bytes came from that set and way loses its valid bit, and a record or fill buffer that names
+them is cancelled, as is the fill flag of a block in the F2 register. A valid-bit clear and a set
+of the same line in one cycle leave it clear.
+
+fence.i clears every valid bit of the micro-op cache together with the instruction cache, cancels
+the fill buffer, every record and the fill flag in F2, and from the pulse to the next back-end
+redirect no record is made and nothing is written. Clearing CTRL bit 6 stops lookups from hitting
+and fills from being made or written.
+
+Delivery limit
+~~~~~~~~~~~~~~
+
+One block is looked up per cycle and a hit delivers at most the block, so loops whose blocks
+average fewer than 7.2 micro-ops (3.6 in the small build) cannot reach 90 % of the decode width. A
+loop of full-size instructions with a taken branch every eight instructions reaches it only when
+none of its blocks is shorter.
+
+Performance events
+~~~~~~~~~~~~~~~~~~
+
+UOPC_HIT counts blocks that leave F1 as hits. UOPC_MISS counts blocks that were looked up and leave
+F1 down the instruction-cache path. Blocks that build mode does not look up count in neither.
+
+Control
+~~~~~~~
+
+The micro-op cache is enabled by CTRL bit 6, which is set after reset like every other enable.
+With the bit clear no lookup hits and no line is filled. Lines already in the cache keep their
+valid bits and are still checked against evictions, so setting the bit again needs no flush.

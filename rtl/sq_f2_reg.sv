@@ -3,12 +3,17 @@
 // select of F1 stay apart from pre-decode and the redirect arbiter. A block that a redirect kills
 // is dropped here, on the way in or while it waits. When S2 finishes the block that sits here, the
 // block takes S2's prediction at once, and an override of it keeps the block instead of fetching
-// it again.
+// it again. A block headed for a micro-op cache fill loses that flag when fence.i or an eviction of
+// the cache line it was read from meets it here.
 module sq_f2_reg
   import sq_pkg::*;
 #(
     parameter sq_cfg_t Cfg = SqLargeCfg,
-    localparam int unsigned FetchBits = Cfg.FetchBytes * 8
+    localparam int unsigned FetchBits = Cfg.FetchBytes * 8,
+    localparam int unsigned IcWayBits = $clog2(Cfg.IcacheWays),
+    localparam int unsigned IcSetBits = $clog2(
+        Cfg.IcacheBytes / (Cfg.IcacheWays * Cfg.IcacheLineBytes)
+    )
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -18,7 +23,16 @@ module sq_f2_reg
     input  sq_fetch_block_t                 in_block_i,
     input  logic            [FetchBits-1:0] in_data_i,
     input  sq_exc_e                         in_exc_i,
+    input  logic                            in_build_i,
+    input  sq_ppn_t                         in_ppn_i,
+    input  logic            [IcWayBits-1:0] in_way_i,
     output logic                            in_ready_o,
+
+    // Fill cancels
+    input logic                 build_cancel_i,
+    input logic                 evict_valid_i,
+    input logic [IcSetBits-1:0] evict_set_i,
+    input logic [IcWayBits-1:0] evict_way_i,
 
     // Redirect broadcast, FTQ order and the S2 result
     input sq_redirect_t redirect_i,
@@ -32,14 +46,21 @@ module sq_f2_reg
     output sq_fetch_block_t                 out_block_o,
     output logic            [FetchBits-1:0] out_data_o,
     output sq_exc_e                         out_exc_o,
+    output logic                            out_build_o,
+    output sq_ppn_t                         out_ppn_o,
+    output logic            [IcWayBits-1:0] out_way_o,
     input  logic                            out_ready_i
 );
+
+  localparam int unsigned LineOffsetBits = $clog2(Cfg.IcacheLineBytes);
 
   logic live_q;
   logic valid_q;
   sq_fetch_block_t block_q;
   logic [FetchBits-1:0] data_q;
   sq_exc_e exc_q;
+  sq_ppn_t ppn_q;
+  logic [IcWayBits-1:0] way_q;
   logic take;
   logic in_killed;
   logic held_killed;
@@ -83,10 +104,32 @@ module sq_f2_reg
       block_q <= in_block_i;
       data_q  <= in_data_i;
       exc_q   <= in_exc_i;
+      ppn_q   <= in_ppn_i;
+      way_q   <= in_way_i;
     end else begin
       block_q <= block_final;
     end
   end
+
+  // Fill flag
+  logic build_q;
+  logic in_evicted;
+  logic held_evicted;
+
+  assign in_evicted = evict_valid_i && (in_way_i == evict_way_i) &&
+      (in_block_i.start_pc[LineOffsetBits+:IcSetBits] == evict_set_i);
+  assign held_evicted = evict_valid_i && (way_q == evict_way_i) &&
+      (block_q.start_pc[LineOffsetBits+:IcSetBits] == evict_set_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) build_q <= 1'b0;
+    else if (take) build_q <= in_build_i && !build_cancel_i && !in_evicted;
+    else if (build_cancel_i || held_evicted) build_q <= 1'b0;
+  end
+
+  assign out_build_o = build_q && !build_cancel_i && !held_evicted;
+  assign out_ppn_o   = ppn_q;
+  assign out_way_o   = way_q;
 
   assign out_valid_o = valid_q;
   assign out_block_o = block_final;
@@ -105,10 +148,9 @@ module sq_f2_reg
   ))
   else $error("sq_f2_reg: block lost or replaced while stalled");
 
-  a_keep_names_held_block :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      redirect_i.valid && redirect_i.keep |-> adopt_target && adopt)
-  else $error("sq_f2_reg: a kept override does not name the block in F2");
+  a_keep_adopts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) adopt_target |-> adopt)
+  else $error("sq_f2_reg: a kept override of the block in F2 without its S2 result");
 
   a_no_ready_in_reset :
   assert property (@(posedge clk_i) !live_q |-> !in_ready_o)

@@ -2,6 +2,8 @@
 // F0 takes a block from the FTQ, searches the ITLB and reads the cache arrays. F1 compares tags and
 // hands the packet to F2. A block that cannot leave F1 (TLB miss, cache miss, blocked or stalled
 // read) stays there and reads the arrays again, since SRAM data lasts only one cycle.
+// The micro-op cache is read beside the instruction cache. A block that hits it skips F2 to F4 and
+// goes to the micro-op queue from F1, once no older block is left in F2 to F4.
 module sq_fetch
   import sq_pkg::*;
 #(
@@ -10,7 +12,14 @@ module sq_fetch
     parameter type tlb_rsp_t = sq_tlb_rsp_t,
     parameter type axi_ar_t = sq_axi_ar_t,
     parameter type axi_r_t = sq_axi_r_large_t,
-    localparam int unsigned FetchBits = Cfg.FetchBytes * 8
+    localparam int unsigned FetchBits = Cfg.FetchBytes * 8,
+    localparam int unsigned DecodeWidth = Cfg.DecodeWidth,
+    localparam int unsigned HitWidth = 2 * Cfg.DecodeWidth,
+    localparam int unsigned BaseBits = VaddrBits - $clog2(Cfg.FetchBytes),
+    localparam int unsigned IcWayBits = $clog2(Cfg.IcacheWays),
+    localparam int unsigned IcSetBits = $clog2(
+        Cfg.IcacheBytes / (Cfg.IcacheWays * Cfg.IcacheLineBytes)
+    )
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -29,7 +38,55 @@ module sq_fetch
     output sq_fetch_block_t                 f2_block_o,
     output logic            [FetchBits-1:0] f2_data_o,
     output sq_exc_e                         f2_exc_o,
+    output logic                            f2_build_o,
+    output sq_ppn_t                         f2_ppn_o,
+    output logic            [IcWayBits-1:0] f2_way_o,
     input  logic                            f2_ready_i,
+
+    // Micro-op cache lookup and hits to the micro-op queue
+    input  logic                           uopc_enable_i,
+    input  logic                           pend_valid_i,
+    input  logic            [BaseBits-1:0] pend_base_i,
+    input  sq_ftq_idx_t                    pend_next_idx_i,
+    input  logic                           f2_busy_i,
+    input  logic                           older_busy_i,
+    input  logic                           hit_ready_i,
+    output logic                           hit_valid_o,
+    output logic            [HitWidth-1:0] hit_lanes_o,
+    output sq_uop_t         [HitWidth-1:0] hit_uop_o,
+    output sq_pd_summary_t                 hit_summary_o,
+    output sq_pd_redirect_t                hit_redirect_o,
+    output logic                           hit_trail_valid_o,
+    output logic            [        15:0] hit_trail_half_o,
+    input  sq_pred_t                       s2_pred_i,
+    input  sq_vaddr_t                      s2_next_pc_i,
+    output logic                           last_valid_o,
+    output sq_ftq_idx_t                    last_idx_o,
+    output logic                           last_fits_o,
+    output logic                           last_cut_o,
+    output sq_pd_redirect_t                last_redirect_o,
+
+    // Micro-op cache fill: blocks leaving F2 and rows leaving F4
+    input logic                             fill_blk_valid_i,
+    input sq_ftq_idx_t                      fill_blk_idx_i,
+    input sq_vaddr_t                        fill_blk_pc_i,
+    input sq_ppn_t                          fill_blk_ppn_i,
+    input logic           [  IcWayBits-1:0] fill_blk_way_i,
+    input logic                             fill_blk_pend_i,
+    input sq_pd_summary_t                   fill_blk_summary_i,
+    input sq_hw_t                           fill_blk_end_i,
+    input logic                             fill_blk_trail_valid_i,
+    input logic           [           15:0] fill_blk_trail_half_i,
+    input logic           [            4:0] fill_blk_count_i,
+    input logic                             fill_row_valid_i,
+    input logic           [DecodeWidth-1:0] fill_row_lanes_i,
+    input sq_uop_t        [DecodeWidth-1:0] fill_row_uop_i,
+
+    // Fill cancels for the F2 register
+    output logic                 build_cancel_o,
+    output logic                 evict_valid_o,
+    output logic [IcSetBits-1:0] evict_set_o,
+    output logic [IcWayBits-1:0] evict_way_o,
 
     // Fences, context and prefetch enable
     input logic fence_i_i,
@@ -56,7 +113,9 @@ module sq_fetch
 
     // Events
     output logic icache_miss_o,
-    output logic itlb_miss_o
+    output logic itlb_miss_o,
+    output logic uopc_hit_o,
+    output logic uopc_miss_o
 );
 
   localparam int unsigned MshrIdBits = $clog2(Cfg.MshrCount);
@@ -86,6 +145,8 @@ module sq_fetch
   logic [MshrIdBits-1:0] f1_mshr_q;
   logic f1_new_q;
   logic f1_counted_q;
+  logic f1_lookup_q;
+  logic after_target_q;
 
   // ITLB
   logic f1_in_tlb;
@@ -163,9 +224,13 @@ module sq_fetch
       .hit_o             (hit),
       .unknown_o         (unknown),
       .data_o            (f2_data_o),
+      .hit_way_o         (f2_way_o),
       .miss_i            (f1_valid_q && f1_state_q == F1Miss),
       .miss_ack_o        (miss_ack),
       .miss_id_o         (miss_id),
+      .evict_valid_o     (evict_valid_o),
+      .evict_set_o       (evict_set_o),
+      .evict_way_o       (evict_way_o),
       .done_valid_o      (done_valid),
       .done_id_o         (done_id),
       .done_error_o      (done_error),
@@ -181,6 +246,25 @@ module sq_fetch
       .axi_r_ready_o     (axi_r_ready_o)
   );
 
+  // Micro-op cache. A looked-up block decides in F1 once F2 is empty, because the pending half
+  // that its hit depends on is settled only then. A hit waits for F3, F4 and queue room.
+  logic uopc_build;
+  logic f0_lookup;
+  logic uopc_rd;
+  logic uopc_hit;
+  logic uopc_known;
+  logic uopc_wait;
+  logic uopc_go;
+  logic uopc_miss_go;
+  logic uopc_fill_waiting;
+  logic uopc_skip;
+  logic uopc_skip_q;
+
+  assign f0_lookup = uopc_enable_i && (!uopc_build || after_target_q);
+  assign uopc_known = f1_lookup && f1_lookup_q;
+  assign uopc_wait = uopc_known && (f2_busy_i || uopc_hit || uopc_skip_q);
+  assign uopc_go = uopc_known && !f2_busy_i && uopc_hit && !older_busy_i && hit_ready_i;
+
   // Handshakes
   logic f1_offer;
   logic f1_go;
@@ -189,14 +273,17 @@ module sq_fetch
   logic f0_kill;
   logic fault_leaves;
 
-  assign f1_offer = f1_valid_q && ((f1_state_q == F1Lookup && hit) || f1_state_q == F1Fault);
+  assign f1_offer = f1_valid_q &&
+      ((f1_state_q == F1Lookup && hit && !uopc_wait) || f1_state_q == F1Fault);
   assign f1_kill = f1_valid_q && killed(f1_block_q.ftq_idx);
 
   // Ready ignores the redirect; a block taken in a redirect cycle is dropped below
   assign f1_go = f1_offer && f2_ready_i;
-  assign fetch_ready_o = run_q && !halt_q && (!f1_valid_q || (f1_go && f1_state_q != F1Fault));
+  assign fetch_ready_o = run_q && !halt_q &&
+      (!f1_valid_q || (f1_go && f1_state_q != F1Fault) || uopc_go);
   assign f0_accept = fetch_valid_i && fetch_ready_o;
   assign f0_kill = killed(fetch_block_i.ftq_idx);
+  assign uopc_miss_go = f1_go && f1_state_q == F1Lookup && f1_lookup_q;
 
   // The offer does not wait for the kill: pre-decode's redirect is built from this handshake and
   // feeds the redirect arbiter, so gating it here would close a loop. F2 drops a killed block.
@@ -209,9 +296,80 @@ module sq_fetch
   logic f1_reads;
 
   assign f1_reads = f1_valid_q && (f1_state_q == F1Reread ||
-      (f1_state_q == F1Lookup && !f1_go && (hit || unknown)));
+      (f1_state_q == F1Lookup && !f1_go && !uopc_go && (hit || unknown || uopc_wait)));
   assign rd_req = f0_accept || f1_reads;
   assign rd_pc = f1_reads ? f1_block_q.start_pc : fetch_block_i.start_pc;
+  assign uopc_rd = f1_reads ? (f1_lookup_q && !uopc_skip) : (f0_accept && f0_lookup);
+
+  // A block that waits in F1 gives a re-read of the micro-op cache to a waiting fill, never two in
+  // a row, and waits one more cycle. Otherwise a loop that hits on every block keeps the port busy
+  // and the second line of a block that is being built never gets written.
+  assign uopc_skip = f1_reads && uopc_wait && uopc_fill_waiting && !uopc_skip_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) uopc_skip_q <= 1'b0;
+    else uopc_skip_q <= uopc_skip;
+  end
+
+  sq_uopc #(
+      .Cfg(Cfg)
+  ) u_uopc (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .enable_i          (uopc_enable_i),
+      .rd_req_i          (uopc_rd),
+      .rd_pc_i           (rd_pc),
+      .lookup_block_i    (f1_block_q),
+      .lookup_ppn_i      (f1_ppn_q),
+      .pend_valid_i      (pend_valid_i),
+      .pend_base_i       (pend_base_i),
+      .pend_next_idx_i   (pend_next_idx_i),
+      .hit_o             (uopc_hit),
+      .hit_lanes_o       (hit_lanes_o),
+      .hit_uop_o         (hit_uop_o),
+      .hit_summary_o     (hit_summary_o),
+      .hit_redirect_o    (hit_redirect_o),
+      .hit_trail_valid_o (hit_trail_valid_o),
+      .hit_trail_half_o  (hit_trail_half_o),
+      .s2_pred_i         (s2_pred_i),
+      .s2_next_pc_i      (s2_next_pc_i),
+      .last_valid_o      (last_valid_o),
+      .last_idx_o        (last_idx_o),
+      .last_fits_o       (last_fits_o),
+      .last_cut_o        (last_cut_o),
+      .last_redirect_o   (last_redirect_o),
+      .hit_taken_i       (uopc_go),
+      .miss_taken_i      (uopc_miss_go),
+      .build_o           (uopc_build),
+      .blk_valid_i       (fill_blk_valid_i),
+      .blk_idx_i         (fill_blk_idx_i),
+      .blk_pc_i          (fill_blk_pc_i),
+      .blk_ppn_i         (fill_blk_ppn_i),
+      .blk_way_i         (fill_blk_way_i),
+      .blk_pend_i        (fill_blk_pend_i),
+      .blk_summary_i     (fill_blk_summary_i),
+      .blk_end_i         (fill_blk_end_i),
+      .blk_trail_valid_i (fill_blk_trail_valid_i),
+      .blk_trail_half_i  (fill_blk_trail_half_i),
+      .blk_count_i       (fill_blk_count_i),
+      .row_valid_i       (fill_row_valid_i),
+      .row_lanes_i       (fill_row_lanes_i),
+      .row_uop_i         (fill_row_uop_i),
+      .redirect_i        (redirect_i),
+      .ftq_head_i        (ftq_head_i),
+      .fence_i_i         (fence_i_i),
+      .backend_redirect_i(backend_redirect),
+      .evict_valid_i     (evict_valid_o),
+      .evict_set_i       (evict_set_o),
+      .evict_way_i       (evict_way_o),
+      .fill_blocked_o    (build_cancel_o),
+      .fill_waiting_o    (uopc_fill_waiting)
+  );
+
+  assign hit_valid_o = uopc_go;
+
+  assign f2_build_o  = uopc_enable_i && f1_state_q == F1Lookup;
+  assign f2_ppn_o    = f1_ppn_q;
 
   // F1 state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -224,8 +382,13 @@ module sq_fetch
       f1_mshr_q <= '0;
       f1_new_q <= 1'b0;
       f1_counted_q <= 1'b0;
+      f1_lookup_q <= 1'b0;
+      after_target_q <= 1'b1;
     end else begin
       run_q <= 1'b1;
+
+      if (redirect_i.valid) after_target_q <= 1'b1;
+      else if (f0_accept) after_target_q <= fetch_block_i.pred.taken;
 
       if (fault_leaves) halt_q <= 1'b1;
       else if (redirect_i.valid) halt_q <= 1'b0;
@@ -236,18 +399,19 @@ module sq_fetch
         f1_valid_q <= !f0_kill;
         f1_new_q <= 1'b1;
         f1_counted_q <= 1'b0;
+        f1_lookup_q <= f0_lookup;
         f1_exc_q <= search_exc;
         if (!search_hit) f1_state_q <= F1Tlb;
         else if (search_exc != SqExcNone) f1_state_q <= F1Fault;
         else f1_state_q <= F1Lookup;
-      end else if (f1_kill || f1_go) begin
+      end else if (f1_kill || f1_go || uopc_go) begin
         f1_valid_q <= 1'b0;
       end else if (f1_valid_q) begin
         unique case (f1_state_q)
           // A refill that ends in the lookup cycle sets its valid bit too late for this lookup,
           // and its MSHR is gone by the next cycle, so we look again instead of missing.
           F1Lookup: begin
-            if (!hit && !unknown) begin
+            if (!hit && !unknown && !uopc_wait) begin
               if (done_valid) begin
                 f1_state_q <= F1Reread;
               end else begin
@@ -303,6 +467,8 @@ module sq_fetch
   // Events
   assign icache_miss_o = f1_lookup && !hit && !unknown && !done_valid && !f1_counted_q;
   assign itlb_miss_o   = f1_in_tlb && f1_new_q;
+  assign uopc_hit_o    = uopc_go && !f1_kill;
+  assign uopc_miss_o   = uopc_miss_go && !f1_kill;
 
   // Assertions
   a_f2_hold :
@@ -331,9 +497,21 @@ module sq_fetch
       f2_valid_o && f1_state_q == F1Fault |-> f2_exc_o inside {SqExcPageFault, SqExcAccessFault})
   else $error("%m: fault without a cause");
 
+  a_uopc_one_way :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(uopc_go && f1_go))
+  else $error("%m: block leaves F1 to both F2 and the micro-op queue");
+
+  a_uopc_skip_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) uopc_skip_q |-> !uopc_go && !f1_go)
+  else $error("%m: block left F1 after a skipped micro-op cache read");
+
+  a_uopc_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) uopc_go |-> !f2_busy_i && !older_busy_i)
+  else $error("%m: micro-op cache hit passes an older block");
+
   a_valid_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {fetch_ready_o, f2_valid_o, icache_miss_o, itlb_miss_o, f1_valid_q}
+      {fetch_ready_o, f2_valid_o, icache_miss_o, itlb_miss_o, f1_valid_q, uopc_go}
   ))
   else $error("%m: unknown valid");
 

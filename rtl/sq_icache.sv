@@ -16,7 +16,11 @@ module sq_icache
     localparam int unsigned FetchBits = Cfg.FetchBytes * 8,
     localparam int unsigned LineOffsetBits = $clog2(Cfg.IcacheLineBytes),
     localparam int unsigned LineAddrBits = PaddrBits - LineOffsetBits,
-    localparam int unsigned MshrIdBits = $clog2(Cfg.MshrCount)
+    localparam int unsigned MshrIdBits = $clog2(Cfg.MshrCount),
+    localparam int unsigned WayBits = $clog2(Cfg.IcacheWays),
+    localparam int unsigned SetBits = $clog2(
+        Cfg.IcacheBytes / (Cfg.IcacheWays * Cfg.IcacheLineBytes)
+    )
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -33,11 +37,17 @@ module sq_icache
     output logic                          hit_o,
     output logic                          unknown_o,
     output logic          [FetchBits-1:0] data_o,
+    output logic          [  WayBits-1:0] hit_way_o,
 
     // Miss handling
     input  logic                  miss_i,
     output logic                  miss_ack_o,
     output logic [MshrIdBits-1:0] miss_id_o,
+
+    // Set and way that a refill replaces
+    output logic               evict_valid_o,
+    output logic [SetBits-1:0] evict_set_o,
+    output logic [WayBits-1:0] evict_way_o,
 
     // Refill end
     output logic                  done_valid_o,
@@ -64,9 +74,7 @@ module sq_icache
 );
 
   localparam int unsigned Ways = Cfg.IcacheWays;
-  localparam int unsigned WayBits = $clog2(Ways);
   localparam int unsigned Sets = Cfg.IcacheBytes / (Ways * Cfg.IcacheLineBytes);
-  localparam int unsigned SetBits = $clog2(Sets);
   localparam int unsigned TagBits = PaddrBits - PageBits;
   localparam int unsigned FetchOffsetBits = $clog2(Cfg.FetchBytes);
   localparam int unsigned PacketsPerLine = Cfg.IcacheLineBytes / Cfg.FetchBytes;
@@ -260,6 +268,11 @@ module sq_icache
   assign miss_ack_o = miss_i && (match || demand_alloc);
   assign miss_id_o = match ? match_id : free_id;
 
+  // A prefetch allocation replaces a way too
+  assign evict_valid_o = alloc;
+  assign evict_set_o = alloc_set;
+  assign evict_way_o = victim;
+
   // Array ports; a refill write takes the macro and blocks a read of it
   logic [SetBits-1:0] rd_set;
   logic [PacketBits-1:0] rd_packet;
@@ -349,7 +362,11 @@ module sq_icache
 
   always_comb begin
     data_o = '0;
-    for (int w = 0; w < Ways; w++) data_o |= hit_ways[w] ? data_rdata[w][lookup_bank] : '0;
+    hit_way_o = '0;
+    for (int w = 0; w < Ways; w++) begin
+      data_o |= hit_ways[w] ? data_rdata[w][lookup_bank] : '0;
+      hit_way_o |= hit_ways[w] ? WayBits'(w) : '0;
+    end
   end
 
   // Lines filled by a prefetch and not yet hit, by set and way

@@ -17,6 +17,9 @@ sq_ftq.sv
 sq_itlb.sv
 sq_icache_mshr.sv
 sq_icache.sv
+sq_uopc_check.sv
+sq_uopc_fill.sv
+sq_uopc.sv
 sq_fetch.sv
 sq_rvc_expand.sv
 sq_predecode.sv

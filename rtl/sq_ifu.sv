@@ -64,6 +64,13 @@ module sq_ifu
 );
 
   localparam int unsigned FetchBits = Cfg.FetchBytes * 8;
+  localparam int unsigned PacketBits = $clog2(Cfg.FetchBytes);
+  localparam int unsigned BaseBits = VaddrBits - PacketBits;
+  localparam int unsigned HitWidth = 2 * DecodeWidth;
+  localparam int unsigned IcWayBits = $clog2(Cfg.IcacheWays);
+  localparam int unsigned IcSetBits = $clog2(
+      Cfg.IcacheBytes / (Cfg.IcacheWays * Cfg.IcacheLineBytes)
+  );
 
   // Redirect broadcast and FTQ order
   sq_redirect_t redirect_arb;
@@ -100,6 +107,9 @@ module sq_ifu
   sq_fetch_block_t f2_block;
   logic [FetchBits-1:0] f2_data;
   sq_exc_e f2_exc;
+  logic f2_build;
+  sq_ppn_t f2_ppn;
+  logic [IcWayBits-1:0] f2_way;
 
   // F2 register to pre-decode
   logic pd_valid;
@@ -107,8 +117,20 @@ module sq_ifu
   sq_fetch_block_t pd_block;
   logic [FetchBits-1:0] pd_data;
   sq_exc_e pd_exc;
+  logic pd_build;
+  sq_ppn_t pd_ppn;
+  logic [IcWayBits-1:0] pd_way;
 
-  // Pre-decode results
+  // Pre-decode results, from F2 or from a micro-op cache hit
+  sq_pd_redirect_t pd_redirect_f2;
+  logic pd_summary_valid_f2;
+  sq_ftq_idx_t pd_summary_idx_f2;
+  sq_pd_summary_t pd_summary_f2;
+  logic pd_pend;
+  sq_hw_t pd_end;
+  logic pd_trail_valid;
+  logic [15:0] pd_trail_half;
+  logic [4:0] pd_count;
   sq_pd_redirect_t pd_redirect;
   sq_pd_redirect_t pd_redirect_q;
   logic pd_redirect_killed;
@@ -125,6 +147,34 @@ module sq_ifu
   logic [DecodeWidth-1:0] dec_valid;
   sq_uop_t [DecodeWidth-1:0] dec_uop;
   logic dec_ready;
+
+  // Micro-op cache hits, pending half and fill cancels
+  logic hit_valid;
+  logic hit_killed;
+  logic [HitWidth-1:0] hit_lanes;
+  sq_uop_t [HitWidth-1:0] hit_uop;
+  sq_pd_summary_t hit_summary;
+  sq_pd_redirect_t hit_redirect;
+  logic hit_trail_valid;
+  logic [15:0] hit_trail_half;
+  logic hit_ready;
+  logic [HitWidth-1:0] hit_row_valid;
+  logic pend_valid;
+  logic [BaseBits-1:0] pend_base;
+  sq_ftq_idx_t pend_next_idx;
+  logic build_cancel;
+  logic evict_valid;
+  logic [IcSetBits-1:0] evict_set;
+  logic [IcWayBits-1:0] evict_way;
+  logic uopc_hit;
+  logic uopc_miss;
+  logic last_valid;
+  sq_ftq_idx_t last_idx;
+  logic last_fits;
+  logic last_cut;
+  sq_pd_redirect_t last_redirect;
+  logic last_held;
+  logic uopc_keep;
 
   // Register block controls and events
   logic ubtb_enable;
@@ -221,59 +271,113 @@ module sq_ifu
       .axi_ar_t (axi_ar_t),
       .axi_r_t  (axi_r_t)
   ) u_fetch (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .fetch_valid_i  (fetch_valid),
-      .fetch_block_i  (fetch_block),
-      .fetch_ready_o  (fetch_ready),
-      .redirect_i     (redirect),
-      .ftq_head_i     (ftq_head),
-      .f2_valid_o     (f2_valid),
-      .f2_block_o     (f2_block),
-      .f2_data_o      (f2_data),
-      .f2_exc_o       (f2_exc),
-      .f2_ready_i     (f2_ready),
-      .fence_i_i      (fence_i_i),
-      .sfence_vma_i   (sfence_vma_i),
-      .priv_i         (priv_i),
-      .satp_mode_i    (satp_mode_i),
-      .asid_i         (asid_i),
-      .prefetch_enable_i(prefetch_enable),
-      .tlb_req_valid_o(tlb_req_valid_o),
-      .tlb_req_o      (tlb_req_o),
-      .tlb_req_ready_i(tlb_req_ready_i),
-      .tlb_rsp_valid_i(tlb_rsp_valid_i),
-      .tlb_rsp_i      (tlb_rsp_i),
-      .axi_ar_valid_o (axi_ar_valid_o),
-      .axi_ar_o       (axi_ar_o),
-      .axi_ar_ready_i (axi_ar_ready_i),
-      .axi_r_valid_i  (axi_r_valid_i),
-      .axi_r_i        (axi_r_i),
-      .axi_r_ready_o  (axi_r_ready_o),
-      .icache_miss_o  (icache_miss),
-      .itlb_miss_o    (itlb_miss)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .fetch_valid_i         (fetch_valid),
+      .fetch_block_i         (fetch_block),
+      .fetch_ready_o         (fetch_ready),
+      .redirect_i            (redirect),
+      .ftq_head_i            (ftq_head),
+      .f2_valid_o            (f2_valid),
+      .f2_block_o            (f2_block),
+      .f2_data_o             (f2_data),
+      .f2_exc_o              (f2_exc),
+      .f2_build_o            (f2_build),
+      .f2_ppn_o              (f2_ppn),
+      .f2_way_o              (f2_way),
+      .f2_ready_i            (f2_ready),
+      .uopc_enable_i         (uopc_enable),
+      .pend_valid_i          (pend_valid),
+      .pend_base_i           (pend_base),
+      .pend_next_idx_i       (pend_next_idx),
+      .f2_busy_i             (pd_valid),
+      .older_busy_i          (inst_valid[0] || dec_valid[0]),
+      .hit_ready_i           (hit_ready),
+      .hit_valid_o           (hit_valid),
+      .hit_lanes_o           (hit_lanes),
+      .hit_uop_o             (hit_uop),
+      .hit_summary_o         (hit_summary),
+      .hit_redirect_o        (hit_redirect),
+      .hit_trail_valid_o     (hit_trail_valid),
+      .hit_trail_half_o      (hit_trail_half),
+      .s2_pred_i             (s2_pred),
+      .s2_next_pc_i          (redirect_arb.target),
+      .last_valid_o          (last_valid),
+      .last_idx_o            (last_idx),
+      .last_fits_o           (last_fits),
+      .last_cut_o            (last_cut),
+      .last_redirect_o       (last_redirect),
+      .fill_blk_valid_i      (pd_summary_valid_f2 && pd_build),
+      .fill_blk_idx_i        (pd_block.ftq_idx),
+      .fill_blk_pc_i         (pd_block.start_pc),
+      .fill_blk_ppn_i        (pd_ppn),
+      .fill_blk_way_i        (pd_way),
+      .fill_blk_pend_i       (pd_pend),
+      .fill_blk_summary_i    (pd_summary_f2),
+      .fill_blk_end_i        (pd_end),
+      .fill_blk_trail_valid_i(pd_trail_valid),
+      .fill_blk_trail_half_i (pd_trail_half),
+      .fill_blk_count_i      (pd_count),
+      .fill_row_valid_i      (dec_valid[0] && dec_ready),
+      .fill_row_lanes_i      (dec_valid),
+      .fill_row_uop_i        (dec_uop),
+      .build_cancel_o        (build_cancel),
+      .evict_valid_o         (evict_valid),
+      .evict_set_o           (evict_set),
+      .evict_way_o           (evict_way),
+      .fence_i_i             (fence_i_i),
+      .sfence_vma_i          (sfence_vma_i),
+      .priv_i                (priv_i),
+      .satp_mode_i           (satp_mode_i),
+      .asid_i                (asid_i),
+      .prefetch_enable_i     (prefetch_enable),
+      .tlb_req_valid_o       (tlb_req_valid_o),
+      .tlb_req_o             (tlb_req_o),
+      .tlb_req_ready_i       (tlb_req_ready_i),
+      .tlb_rsp_valid_i       (tlb_rsp_valid_i),
+      .tlb_rsp_i             (tlb_rsp_i),
+      .axi_ar_valid_o        (axi_ar_valid_o),
+      .axi_ar_o              (axi_ar_o),
+      .axi_ar_ready_i        (axi_ar_ready_i),
+      .axi_r_valid_i         (axi_r_valid_i),
+      .axi_r_i               (axi_r_i),
+      .axi_r_ready_o         (axi_r_ready_o),
+      .icache_miss_o         (icache_miss),
+      .itlb_miss_o           (itlb_miss),
+      .uopc_hit_o            (uopc_hit),
+      .uopc_miss_o           (uopc_miss)
   );
 
   sq_f2_reg #(
       .Cfg(Cfg)
   ) u_f2_reg (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (f2_valid),
-      .in_block_i (f2_block),
-      .in_data_i  (f2_data),
-      .in_exc_i   (f2_exc),
-      .in_ready_o (f2_ready),
-      .redirect_i (redirect),
-      .ftq_head_i (ftq_head),
-      .s2_valid_i (s2_valid),
-      .s2_idx_i   (s2_idx),
-      .s2_pred_i  (s2_pred),
-      .out_valid_o(pd_valid),
-      .out_block_o(pd_block),
-      .out_data_o (pd_data),
-      .out_exc_o  (pd_exc),
-      .out_ready_i(pd_ready)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .in_valid_i    (f2_valid),
+      .in_block_i    (f2_block),
+      .in_data_i     (f2_data),
+      .in_exc_i      (f2_exc),
+      .in_build_i    (f2_build),
+      .in_ppn_i      (f2_ppn),
+      .in_way_i      (f2_way),
+      .in_ready_o    (f2_ready),
+      .build_cancel_i(build_cancel),
+      .evict_valid_i (evict_valid),
+      .evict_set_i   (evict_set),
+      .evict_way_i   (evict_way),
+      .redirect_i    (redirect),
+      .ftq_head_i    (ftq_head),
+      .s2_valid_i    (s2_valid),
+      .s2_idx_i      (s2_idx),
+      .s2_pred_i     (s2_pred),
+      .out_valid_o   (pd_valid),
+      .out_block_o   (pd_block),
+      .out_data_o    (pd_data),
+      .out_exc_o     (pd_exc),
+      .out_build_o   (pd_build),
+      .out_ppn_o     (pd_ppn),
+      .out_way_o     (pd_way),
+      .out_ready_i   (pd_ready)
   );
 
   sq_pd_align #(
@@ -288,10 +392,24 @@ module sq_ifu
       .f2_ready_o        (pd_ready),
       .redirect_i        (redirect),
       .ftq_head_i        (ftq_head),
-      .pd_redirect_o     (pd_redirect),
-      .pd_summary_valid_o(pd_summary_valid),
-      .pd_summary_idx_o  (pd_summary_idx),
-      .pd_summary_o      (pd_summary),
+      .pd_redirect_o     (pd_redirect_f2),
+      .pd_summary_valid_o(pd_summary_valid_f2),
+      .pd_summary_idx_o  (pd_summary_idx_f2),
+      .pd_summary_o      (pd_summary_f2),
+      .pd_pend_o         (pd_pend),
+      .pd_end_o          (pd_end),
+      .pd_trail_valid_o  (pd_trail_valid),
+      .pd_trail_half_o   (pd_trail_half),
+      .pd_count_o        (pd_count),
+      .pend_valid_o      (pend_valid),
+      .pend_base_o       (pend_base),
+      .pend_next_idx_o   (pend_next_idx),
+      .pend_set_i        (hit_valid && !hit_killed),
+      .pend_set_idx_i    (f2_block.ftq_idx),
+      .pend_set_base_i   (f2_block.start_pc[VaddrBits-1:PacketBits] + 1'b1),
+      .pend_set_valid_i  (hit_trail_valid),
+      .pend_set_half_i   (hit_trail_half),
+      .pend_clear_i      (uopc_keep && last_cut),
       .inst_valid_o      (inst_valid),
       .inst_o            (inst),
       .inst_ready_i      (inst_ready)
@@ -312,28 +430,64 @@ module sq_ifu
       .uop_ready_i (dec_ready)
   );
 
+  assign hit_killed = sq_squashes_block(redirect, f2_block.ftq_idx, ftq_head, Cfg.FtqEntries);
+
+  // The FTQ takes the summary and pre-decode redirect from whichever path served the block
+  always_comb begin
+    pd_summary_valid = pd_summary_valid_f2;
+    pd_summary_idx = pd_summary_idx_f2;
+    pd_summary = pd_summary_f2;
+    pd_redirect = pd_redirect_f2;
+    if (hit_valid) begin
+      pd_summary_valid = !hit_killed;
+      pd_summary_idx = f2_block.ftq_idx;
+      pd_summary = hit_summary;
+      pd_redirect = hit_redirect;
+    end
+    if (uopc_keep) pd_redirect = last_redirect;
+  end
+
+  // A hit goes only with F2 to F4 empty, so it never meets an F4 row
+  assign hit_row_valid = hit_valid ? hit_lanes : '0;
+
   sq_uopq #(
-      .Cfg(Cfg)
+      .Cfg     (Cfg),
+      .InWidth (DecodeWidth),
+      .HitWidth(HitWidth)
   ) u_uopq (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (dec_valid),
-      .in_uop_i   (dec_uop),
-      .in_ready_o (dec_ready),
-      .redirect_i (redirect),
-      .ftq_head_i (ftq_head),
-      .out_valid_o(uop_valid_o),
-      .out_uop_o  (uop_o),
-      .out_ready_i(uop_ready_i),
-      .delivered_o(uops_delivered)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_valid_i  (dec_valid),
+      .in_uop_i    (dec_uop),
+      .in_ready_o  (dec_ready),
+      .hit_valid_i (hit_row_valid),
+      .hit_uop_i   (hit_uop),
+      .hit_ready_o (hit_ready),
+      .redirect_i  (redirect),
+      .ftq_head_i  (ftq_head),
+      .s2_valid_i  (s2_valid),
+      .s2_idx_i    (s2_idx),
+      .probe_idx_i (last_idx),
+      .probe_held_o(last_held),
+      .trim_valid_i(uopc_keep),
+      .trim_end_i  (last_redirect.end_offset),
+      .out_valid_o (uop_valid_o),
+      .out_uop_o   (uop_o),
+      .out_ready_i (uop_ready_i),
+      .delivered_o (uops_delivered)
   );
 
   // An override of the block that sits in the F2 register keeps it there with the final
-  // prediction; every other override fetches its block again.
+  // prediction. An override of a micro-op cache hit that waits in the queue keeps the block when
+  // its end checked against the final prediction is not past the end it was served with, and the
+  // queue cuts it there. Every other override fetches its block again.
+  assign uopc_keep = redirect_arb.valid && (redirect_arb.src == SqSrcOverride) && last_valid &&
+      last_held && (last_idx == redirect_arb.ftq_idx) && last_fits;
+
   always_comb begin
     redirect = redirect_arb;
-    redirect.keep = redirect_arb.valid && (redirect_arb.src == SqSrcOverride) && pd_valid &&
-        (pd_block.ftq_idx == redirect_arb.ftq_idx);
+    redirect.keep = redirect_arb.valid && (redirect_arb.src == SqSrcOverride) &&
+        ((pd_valid && (pd_block.ftq_idx == redirect_arb.ftq_idx)) || uopc_keep);
   end
 
   // Pre-decode redirect register. Pre-decode settles late in F2, so its redirect goes to the
@@ -359,6 +513,8 @@ module sq_ifu
     perf.redirect_backend = redirect.valid && (redirect.src == SqSrcBackend);
     perf.redirect_predecode = redirect.valid && (redirect.src == SqSrcPredecode);
     perf.redirect_override = redirect.valid && (redirect.src == SqSrcOverride);
+    perf.uop_cache_hit = uopc_hit;
+    perf.uop_cache_miss = uopc_miss;
     perf.icache_miss = icache_miss;
     perf.itlb_miss = itlb_miss;
     perf.update_drop = update_drop;
@@ -387,15 +543,16 @@ module sq_ifu
       .prefetch_enable_o(prefetch_enable)
   );
 
-  // Enables of the units that are not built yet
-  logic unused_enables;
-  assign unused_enables = uopc_enable;
-
   // Port behaviour in reset
   a_quiet_in_reset :
   assert property (@(posedge clk_i) !rst_ni |->
       !axi_ar_valid_o && !axi_r_ready_o && !tlb_req_valid_o && !(|uop_valid_o) && !reg_rsp_valid_o)
   else $error("sq_ifu: a port is active during reset");
+
+  a_one_summary_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hit_valid |-> !pd_summary_valid_f2 && !pd_redirect_f2.valid)
+  else $error("sq_ifu: micro-op cache hit in the cycle a block leaves F2");
 
   a_uop_lanes_packed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

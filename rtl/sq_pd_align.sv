@@ -4,7 +4,8 @@ module sq_pd_align
 #(
     parameter sq_cfg_t Cfg = SqLargeCfg,
     localparam int unsigned FetchBits = Cfg.FetchBytes * 8,
-    localparam int unsigned DecodeWidth = Cfg.DecodeWidth
+    localparam int unsigned DecodeWidth = Cfg.DecodeWidth,
+    localparam int unsigned BaseBits = VaddrBits - $clog2(Cfg.FetchBytes)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -25,6 +26,24 @@ module sq_pd_align
     output logic            pd_summary_valid_o,
     output sq_ftq_idx_t     pd_summary_idx_o,
     output sq_pd_summary_t  pd_summary_o,
+
+    // Build facts of the block that leaves F2
+    output logic          pd_pend_o,
+    output sq_hw_t        pd_end_o,
+    output logic          pd_trail_valid_o,
+    output logic   [15:0] pd_trail_half_o,
+    output logic   [ 4:0] pd_count_o,
+
+    // Pending half, seen and set by the micro-op cache
+    output logic                       pend_valid_o,
+    output logic        [BaseBits-1:0] pend_base_o,
+    output sq_ftq_idx_t                pend_next_idx_o,
+    input  logic                       pend_set_i,
+    input  sq_ftq_idx_t                pend_set_idx_i,
+    input  logic        [BaseBits-1:0] pend_set_base_i,
+    input  logic                       pend_set_valid_i,
+    input  logic        [        15:0] pend_set_half_i,
+    input  logic                       pend_clear_i,
 
     // Instructions to the decoder
     output logic     [DecodeWidth-1:0] inst_valid_o,
@@ -60,7 +79,21 @@ module sq_pd_align
       .blk_idx_o         (blk_idx),
       .blk_half_o        (blk_half),
       .blk_mask_o        (blk_mask),
-      .blk_exc_o         (blk_exc)
+      .blk_exc_o         (blk_exc),
+      .blk_pend_o        (pd_pend_o),
+      .blk_end_o         (pd_end_o),
+      .blk_trail_valid_o (pd_trail_valid_o),
+      .blk_trail_half_o  (pd_trail_half_o),
+      .blk_count_o       (pd_count_o),
+      .pend_valid_o      (pend_valid_o),
+      .pend_base_o       (pend_base_o),
+      .pend_next_idx_o   (pend_next_idx_o),
+      .pend_set_i        (pend_set_i),
+      .pend_set_idx_i    (pend_set_idx_i),
+      .pend_set_base_i   (pend_set_base_i),
+      .pend_set_valid_i  (pend_set_valid_i),
+      .pend_set_half_i   (pend_set_half_i),
+      .pend_clear_i      (pend_clear_i)
   );
 
   sq_align #(

@@ -36,7 +36,25 @@ module sq_predecode
     output sq_ftq_idx_t blk_idx_o,
     output logic [Positions-1:0][15:0] blk_half_o,
     output logic [Positions-1:0] blk_mask_o,
-    output sq_exc_e blk_exc_o
+    output sq_exc_e blk_exc_o,
+
+    // Block facts for the micro-op cache build
+    output logic blk_pend_o,
+    output sq_hw_t blk_end_o,
+    output logic blk_trail_valid_o,
+    output logic [15:0] blk_trail_half_o,
+    output logic [4:0] blk_count_o,
+
+    // Pending half, seen and set by the micro-op cache
+    output logic pend_valid_o,
+    output logic [VaddrBits-$clog2(Cfg.FetchBytes)-1:0] pend_base_o,
+    output sq_ftq_idx_t pend_next_idx_o,
+    input logic pend_set_i,
+    input sq_ftq_idx_t pend_set_idx_i,
+    input logic [VaddrBits-$clog2(Cfg.FetchBytes)-1:0] pend_set_base_i,
+    input logic pend_set_valid_i,
+    input logic [15:0] pend_set_half_i,
+    input logic pend_clear_i
 );
 
   localparam int unsigned Halfwords = Cfg.FetchBytes / 2;
@@ -506,35 +524,104 @@ module sq_predecode
   assign blk_half_o  = half;
   assign blk_exc_o   = f2_exc_i;
 
+  // Build facts
+  logic trail_valid;
+
+  assign trail_valid = !faulted && !final_taken && final_end[Halfwords-1] && start[LastPos] &&
+      wide[LastPos];
+
+  always_comb begin
+    blk_count_o = '0;
+    for (int unsigned x = 0; x < Positions; x++) blk_count_o = blk_count_o + 5'(blk_mask_o[x]);
+  end
+
+  assign blk_pend_o = use_pend;
+  assign blk_end_o = final_slot;
+  assign blk_trail_valid_o = trail_valid;
+  assign blk_trail_half_o = half[LastPos];
+
   // Pending half update
   // An override names a block that has not left F2, so one younger than the owner keeps the half:
-  // that block is fetched again from the same start.
+  // that block is fetched again from the same start. A micro-op cache hit sets the half from F1
+  // before its S2 result, so we keep the state it replaced and restore it when S2 overrides that
+  // block, which is then fetched again from its start.
+  logic saved_valid_q;
+  half_t saved_half_q;
+  logic [BaseBits-1:0] saved_base_q;
+  sq_ftq_idx_t saved_owner_q;
+  logic by_hit_q;
+  logic by_hit_d;
+
   always_comb begin
     sq_ftq_idx_t owner_age;
     sq_ftq_idx_t redirect_age;
+    logic restore;
 
     pend_valid_d = pend_valid_q;
     pend_half_d = pend_half_q;
     pend_base_d = pend_base_q;
     pend_owner_d = pend_owner_q;
     pend_next_idx_d = pend_next_idx_q;
+    by_hit_d = by_hit_q;
     if (blk_valid_o) begin
-      pend_valid_d = !faulted && !final_taken && final_end[Halfwords-1] && start[LastPos] &&
-          wide[LastPos];
+      by_hit_d = 1'b0;
+      pend_valid_d = trail_valid;
       pend_half_d = half[LastPos];
       pend_base_d = next_base;
       pend_owner_d = f2_block_i.ftq_idx;
       pend_next_idx_d = sq_ftq_next(f2_block_i.ftq_idx, Cfg.FtqEntries);
+    end else if (pend_set_i) begin
+      by_hit_d = 1'b1;
+      pend_valid_d = pend_set_valid_i;
+      pend_half_d = pend_set_half_i;
+      pend_base_d = pend_set_base_i;
+      pend_owner_d = pend_set_idx_i;
+      pend_next_idx_d = sq_ftq_next(pend_set_idx_i, Cfg.FtqEntries);
     end
 
     owner_age = sq_ftq_age(pend_owner_d, ftq_head_i, Cfg.FtqEntries);
     redirect_age = sq_ftq_age(redirect_i.ftq_idx, ftq_head_i, Cfg.FtqEntries);
+    restore = by_hit_d && !redirect_i.keep && (redirect_i.ftq_idx == pend_owner_d);
+    if (pend_clear_i && redirect_i.ftq_idx == pend_owner_d) pend_valid_d = 1'b0;
     if (redirect_i.valid) begin
       unique case (redirect_i.src)
         SqSrcPredecode: ;
-        SqSrcOverride: if (!redirect_i.keep && redirect_age <= owner_age) pend_valid_d = 1'b0;
-        default: pend_valid_d = 1'b0;
+        SqSrcOverride: begin
+          if (restore) begin
+            by_hit_d = 1'b0;
+            pend_valid_d = saved_valid_q;
+            pend_half_d = saved_half_q;
+            pend_base_d = saved_base_q;
+            pend_owner_d = saved_owner_q;
+            pend_next_idx_d = sq_ftq_next(saved_owner_q, Cfg.FtqEntries);
+          end else if (!redirect_i.keep && redirect_age <= owner_age) begin
+            by_hit_d = 1'b0;
+            pend_valid_d = 1'b0;
+          end
+        end
+        default: begin
+          by_hit_d = 1'b0;
+          pend_valid_d = 1'b0;
+        end
       endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      by_hit_q <= 1'b0;
+      saved_valid_q <= 1'b0;
+    end else begin
+      by_hit_q <= by_hit_d;
+      if (pend_set_i) saved_valid_q <= pend_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pend_set_i) begin
+      saved_half_q  <= pend_half_q;
+      saved_base_q  <= pend_base_q;
+      saved_owner_q <= pend_owner_q;
     end
   end
 
@@ -549,6 +636,10 @@ module sq_predecode
     pend_owner_q <= pend_owner_d;
     pend_next_idx_q <= pend_next_idx_d;
   end
+
+  assign pend_valid_o = pend_valid_q;
+  assign pend_base_o = pend_base_q;
+  assign pend_next_idx_o = pend_next_idx_q;
 
   // Assertions
   a_pend_first_half :
@@ -592,6 +683,10 @@ module sq_predecode
       f2_exc_i
   ))
   else $error("sq_predecode: F2 block changed while it waited");
+
+  a_pend_set_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pend_set_i |-> !f2_valid_i)
+  else $error("sq_predecode: pending half set while a block is in F2");
 
   a_valids_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(

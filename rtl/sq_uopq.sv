@@ -2,11 +2,15 @@
 // the port from flops, and the rest wait in a circular body. A head row that leaves or is empty
 // refills in the same cycle from the body and then from the input row, so a write into an empty
 // queue lands in the head row at once. A redirect truncates the tail, which is counted, not searched.
+// Rows from the micro-op cache go to the body only, so that the late hit stays off the head row
+// refill. Such a block can arrive before its S2 result, and its micro-ops then wait at the tail
+// and are counted out of the refill until S2 reports the block.
 module sq_uopq
   import sq_pkg::*;
 #(
     parameter sq_cfg_t Cfg = SqLargeCfg,
     parameter int unsigned InWidth = Cfg.DecodeWidth,
+    parameter int unsigned HitWidth = 2 * Cfg.DecodeWidth,
     localparam int unsigned DecodeWidth = Cfg.DecodeWidth
 ) (
     input logic clk_i,
@@ -17,9 +21,22 @@ module sq_uopq
     input sq_uop_t [InWidth-1:0] in_uop_i,
     output logic in_ready_o,
 
-    // Redirect and FTQ order
+    // Micro-op cache hits, one block per row
+    input logic [HitWidth-1:0] hit_valid_i,
+    input sq_uop_t [HitWidth-1:0] hit_uop_i,
+    output logic hit_ready_o,
+
+    // Redirect, FTQ order and S2 results
     input sq_redirect_t redirect_i,
     input sq_ftq_idx_t  ftq_head_i,
+    input logic         s2_valid_i,
+    input sq_ftq_idx_t  s2_idx_i,
+
+    // A kept override cuts a held block at its final end
+    input  sq_ftq_idx_t probe_idx_i,
+    output logic        probe_held_o,
+    input  logic        trim_valid_i,
+    input  sq_hw_t      trim_end_i,
 
     // To the back end
     output logic [DecodeWidth-1:0] out_valid_o,
@@ -31,9 +48,11 @@ module sq_uopq
   localparam int unsigned BodyDepth = Cfg.UopqEntries - DecodeWidth;
   localparam int unsigned PtrBits = $clog2(BodyDepth);
   localparam int unsigned CountBits = $clog2(BodyDepth + 1);
-  localparam int unsigned SumBits = $clog2(BodyDepth + InWidth + 1);
+  localparam int unsigned RowWidth = (HitWidth > InWidth) ? HitWidth : InWidth;
+  localparam int unsigned SumBits = $clog2(BodyDepth + RowWidth + 1);
   localparam int unsigned WideBits = $clog2(2 * BodyDepth);
   localparam int unsigned DeliveredBits = 5;
+  localparam int unsigned HeldBlocks = 2;
 
   typedef logic [SumBits-1:0] sum_t;
 
@@ -51,14 +70,23 @@ module sq_uopq
 
   // Redirect kill, micro-op granular
 
-  function automatic logic kill_uop(input sq_ftq_idx_t ftq_idx, input sq_offset_t offset);
-    return sq_squashes_inst(redirect_i, ftq_idx, offset, ftq_head_i, Cfg.FtqEntries);
+  function automatic logic kill_uop(input sq_ftq_idx_t ftq_idx, input sq_offset_t offset,
+                                    input logic [2:0] len_hw, input logic trim_valid,
+                                    input sq_hw_t trim_end);
+    logic signed [OffsetBits:0] last;
+    last = (OffsetBits + 1)'(offset) + (OffsetBits + 1)'(len_hw) - 1'b1;
+    return sq_squashes_inst(
+        redirect_i, ftq_idx, offset, ftq_head_i, Cfg.FtqEntries
+    ) || (trim_valid && ftq_idx == redirect_i.ftq_idx && last > $signed(
+        (OffsetBits + 1)'(trim_end)
+    ));
   endfunction
 
   // Handshakes
   logic deliver;
   logic hold;
   logic write;
+  logic hit_write;
   logic [PtrBits-1:0] body_write;
 
   logic live_q;
@@ -75,6 +103,7 @@ module sq_uopq
 
   assign in_ready_o = live_q && (body_count_q <= CountBits'(BodyDepth - InWidth));
   assign write = in_ready_o && in_valid_i[0];
+  assign hit_write = hit_ready_o && hit_valid_i[0];
   assign body_write = wrap(WideBits'(body_read_q) + WideBits'(body_count_q));
 
   always_comb begin
@@ -90,22 +119,48 @@ module sq_uopq
   logic [BodyDepth-1:0] body_kill;
   logic [InWidth-1:0] in_kill;
   logic [InWidth-1:0] in_keep;
+  logic [HitWidth-1:0] hit_kill;
+  logic [HitWidth-1:0] hit_keep;
   sum_t body_keep_count;
   sum_t in_keep_count;
+  sum_t hit_keep_count;
 
   always_comb begin
     for (int lane = 0; lane < DecodeWidth; lane++) begin
-      head_kill[lane] = head_valid_q[lane] &&
-          kill_uop(head_uop_q[lane].ftq_idx, head_uop_q[lane].offset);
+      head_kill[lane] = head_valid_q[lane] && kill_uop(
+        head_uop_q[lane].ftq_idx,
+        head_uop_q[lane].offset,
+        head_uop_q[lane].len_hw,
+        trim_valid_i,
+        trim_end_i
+      );
     end
     for (int entry = 0; entry < BodyDepth; entry++) begin
       body_valid[entry] = CountBits'(wrap(WideBits'(entry + BodyDepth) - WideBits'(body_read_q))) <
           body_count_q;
-      body_kill[entry] = body_valid[entry] && kill_uop(body_q[entry].ftq_idx, body_q[entry].offset);
+      body_kill[entry] = body_valid[entry] &&
+          kill_uop(body_q[entry].ftq_idx, body_q[entry].offset, body_q[entry].len_hw, trim_valid_i,
+                   trim_end_i);
     end
     for (int lane = 0; lane < InWidth; lane++) begin
-      in_kill[lane] = kill_uop(in_uop_i[lane].ftq_idx, in_uop_i[lane].offset);
+      in_kill[lane] = kill_uop(
+        in_uop_i[lane].ftq_idx,
+        in_uop_i[lane].offset,
+        in_uop_i[lane].len_hw,
+        trim_valid_i,
+        trim_end_i
+      );
       in_keep[lane] = write && in_valid_i[lane] && !in_kill[lane];
+    end
+    for (int lane = 0; lane < HitWidth; lane++) begin
+      hit_kill[lane] = kill_uop(
+        hit_uop_i[lane].ftq_idx,
+        hit_uop_i[lane].offset,
+        hit_uop_i[lane].len_hw,
+        trim_valid_i,
+        trim_end_i
+      );
+      hit_keep[lane] = hit_write && hit_valid_i[lane] && !hit_kill[lane];
     end
 
     body_keep_count = '0;
@@ -116,17 +171,111 @@ module sq_uopq
     for (int lane = 0; lane < InWidth; lane++) begin
       in_keep_count = in_keep_count + sum_t'(in_keep[lane]);
     end
+    hit_keep_count = '0;
+    for (int lane = 0; lane < HitWidth; lane++) begin
+      hit_keep_count = hit_keep_count + sum_t'(hit_keep[lane]);
+    end
   end
 
-  // Next occupancy. Program order makes every kill a suffix, so survivors can simply be counted.
+  // S2 progress. S2 follows allocation two cycles later and never stalls, so the blocks still
+  // waiting for it are the one or two after the last block that S2 reported or a redirect named.
+  sq_ftq_idx_t s2_last_q;
+  sq_ftq_idx_t s2_last_d;
+  sq_ftq_idx_t s2_next;
+  sq_ftq_idx_t s2_after_next;
+  logic in_wait;
+
+  always_comb begin
+    s2_last_d = s2_last_q;
+    if (redirect_i.valid) s2_last_d = redirect_i.ftq_idx;
+    else if (s2_valid_i) s2_last_d = s2_idx_i;
+  end
+
+  assign s2_next = sq_ftq_next(s2_last_d, Cfg.FtqEntries);
+  assign s2_after_next = sq_ftq_next(s2_next, Cfg.FtqEntries);
+  assign in_wait = hit_write &&
+      (hit_uop_i[0].ftq_idx == s2_next || hit_uop_i[0].ftq_idx == s2_after_next);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) s2_last_q <= sq_ftq_idx_t'(Cfg.FtqEntries - 1);
+    else s2_last_q <= s2_last_d;
+  end
+
+  // Blocks held for S2, youngest micro-ops of the queue
+  logic [HeldBlocks-1:0] held_valid_q;
+  sq_ftq_idx_t [HeldBlocks-1:0] held_idx_q;
+  sum_t [HeldBlocks-1:0] held_count_q;
+  logic [HeldBlocks-1:0] held_stay;
+  logic hit_placed;
+  sum_t still_held;
+  sum_t held_total_q;
+
+  always_comb begin
+    still_held = '0;
+    for (int entry = 0; entry < HeldBlocks; entry++) begin
+      held_stay[entry] = held_valid_q[entry] &&
+          !sq_squashes_block(redirect_i, held_idx_q[entry], ftq_head_i, Cfg.FtqEntries) &&
+          !(s2_valid_i && s2_idx_i == held_idx_q[entry]) &&
+          !(redirect_i.valid && redirect_i.ftq_idx == held_idx_q[entry]);
+      if (held_stay[entry]) still_held = still_held + held_count_q[entry];
+    end
+    held_total_q = '0;
+    for (int entry = 0; entry < HeldBlocks; entry++) begin
+      if (held_valid_q[entry]) held_total_q = held_total_q + held_count_q[entry];
+    end
+  end
+
+  assign hit_ready_o = live_q && (body_count_q <= CountBits'(BodyDepth - HitWidth)) &&
+      !(&held_valid_q);
+  assign hit_placed = in_wait && hit_keep_count != '0;
+
+  always_comb begin
+    probe_held_o = 1'b0;
+    for (int entry = 0; entry < HeldBlocks; entry++) begin
+      probe_held_o |= held_valid_q[entry] && (held_idx_q[entry] == probe_idx_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q <= '0;
+    end else begin
+      logic placed;
+      placed = !hit_placed;
+      for (int entry = 0; entry < HeldBlocks; entry++) begin
+        held_valid_q[entry] <= held_stay[entry];
+        if (!held_stay[entry] && !placed) begin
+          held_valid_q[entry] <= 1'b1;
+          placed = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    logic placed;
+    placed = !hit_placed;
+    for (int entry = 0; entry < HeldBlocks; entry++) begin
+      if (!held_stay[entry] && !placed) begin
+        held_idx_q[entry]   <= hit_uop_i[0].ftq_idx;
+        held_count_q[entry] <= hit_keep_count;
+        placed = 1'b1;
+      end
+    end
+  end
+
+  // Next occupancy. Program order makes every kill a suffix, so survivors can simply be counted,
+  // and the held micro-ops are the last of them. A hit row is not ready before the next cycle.
   sum_t total;
+  sum_t ready_count;
   sum_t take;
 
   always_comb begin
-    total = body_keep_count + in_keep_count;
+    total = body_keep_count + in_keep_count + hit_keep_count;
+    ready_count = body_keep_count + in_keep_count - still_held;
     if (hold) take = '0;
-    else if (total > sum_t'(DecodeWidth)) take = sum_t'(DecodeWidth);
-    else take = total;
+    else if (ready_count > sum_t'(DecodeWidth)) take = sum_t'(DecodeWidth);
+    else take = ready_count;
   end
 
   // Head row refill: body entries first, then the input row shifted past them. The shift uses the
@@ -171,8 +320,10 @@ module sq_uopq
   // Every input lane is written at the tail, also one that goes straight to the head row, whose
   // slot the read pointer then skips. The slots past the tail are free, so a killed lane is harmless.
   always_ff @(posedge clk_i) begin
-    for (int lane = 0; lane < InWidth; lane++) begin
-      if (write && in_valid_i[lane]) begin
+    for (int lane = 0; lane < RowWidth; lane++) begin
+      if (lane < HitWidth && hit_write && hit_valid_i[lane]) begin
+        body_q[wrap(WideBits'(body_write)+WideBits'(lane))] <= hit_uop_i[lane];
+      end else if (lane < InWidth && write && in_valid_i[lane]) begin
         body_q[wrap(WideBits'(body_write)+WideBits'(lane))] <= in_uop_i[lane];
       end
     end
@@ -261,14 +412,44 @@ module sq_uopq
   assert property (@(posedge clk_i) disable iff (!live_q) (in_valid_i & (in_valid_i + 1'b1)) == '0)
   else $error("sq_uopq: input lanes are not packed");
 
+  a_hit_packed :
+  assert property (@(posedge clk_i) disable iff (!live_q)
+      (hit_valid_i & (hit_valid_i + 1'b1)) == '0)
+  else $error("sq_uopq: hit lanes are not packed");
+
+  a_one_row :
+  assert property (@(posedge clk_i) disable iff (!live_q) !(write && hit_write))
+  else $error("sq_uopq: an F4 row and a hit row written in one cycle");
+
   a_head_first :
-  assert property (@(posedge clk_i) disable iff (!live_q) (body_count_q != '0) |-> head_valid_q[0])
-  else $error("sq_uopq: body holds micro-ops while the head row is empty");
+  assert property (@(posedge clk_i) disable iff (!live_q)
+      (sum_t'(body_count_q) > held_total_q) && !$past(hit_write) |-> head_valid_q[0])
+  else $error("sq_uopq: body holds released micro-ops while the head row is empty");
+
+  a_held_in_body :
+  assert property (@(posedge clk_i) disable iff (!live_q) held_total_q <= sum_t'(body_count_q))
+  else $error("sq_uopq: more micro-ops held than the body holds");
+
+  a_hold_room :
+  assert property (@(posedge clk_i) disable iff (!live_q)
+      hit_placed |-> !(&held_stay))
+  else $error("sq_uopq: a block waits for S2 with no room to hold it");
+
+  a_hold_whole_row :
+  assert property (@(posedge clk_i) disable iff (!live_q)
+      hit_write |-> (hit_uop_i[HitWidth-1].ftq_idx == hit_uop_i[0].ftq_idx) ||
+          !hit_valid_i[HitWidth-1])
+  else $error("sq_uopq: a held row mixes blocks");
 
   a_write_room :
   assert property (@(posedge clk_i) disable iff (!live_q)
       write |-> (CountBits'(InWidth) + body_count_q <= CountBits'(BodyDepth)))
   else $error("sq_uopq: write without room for a full row");
+
+  a_hit_room :
+  assert property (@(posedge clk_i) disable iff (!live_q)
+      hit_write |-> (CountBits'(HitWidth) + body_count_q <= CountBits'(BodyDepth)))
+  else $error("sq_uopq: hit written without room for a full row");
 
   a_delivered :
   assert property (@(posedge clk_i) disable iff (!live_q)
@@ -281,7 +462,7 @@ module sq_uopq
 
   a_head_to_body_order :
   assert property (@(posedge clk_i) disable iff (!live_q)
-      (body_count_q != '0) |-> head_to_body_ordered)
+      (body_count_q != '0) && head_valid_q[0] |-> head_to_body_ordered)
   else $error("sq_uopq: body entry older than the head row");
 
   for (genvar lane = 0; lane + 1 < DecodeWidth; lane++) begin : g_head_kill
@@ -298,13 +479,22 @@ module sq_uopq
     else $error("sq_uopq: redirect kill in the input row is not a tail truncation");
   end
 
+  for (genvar lane = 0; lane + 1 < HitWidth; lane++) begin : g_hit_kill
+    a_hit_kill_is_truncation :
+    assert property (@(posedge clk_i) disable iff (!live_q)
+        hit_write && hit_kill[lane] && hit_valid_i[lane+1] |-> hit_kill[lane+1])
+    else $error("sq_uopq: redirect kill in the hit row is not a tail truncation");
+  end
+
   a_kill_spans_head_to_body :
   assert property (@(posedge clk_i) disable iff (!live_q)
-      hold && (head_kill != '0) |-> (body_kill == body_valid) && (!write || in_kill[0]))
+      hold && (head_kill != '0) |-> (body_kill == body_valid) && (!write || in_kill[0]) &&
+          (!hit_write || hit_kill[0]))
   else $error("sq_uopq: a held head row is cut but younger micro-ops survive");
 
   a_kill_spans_body_to_input :
-  assert property (@(posedge clk_i) disable iff (!live_q) (body_kill != '0) && write |-> in_kill[0])
+  assert property (@(posedge clk_i) disable iff (!live_q)
+      (body_kill != '0) |-> (!write || in_kill[0]) && (!hit_write || hit_kill[0]))
   else $error("sq_uopq: the body is cut but the input row survives");
 
   for (genvar entry = 0; entry < BodyDepth; entry++) begin : g_body_order

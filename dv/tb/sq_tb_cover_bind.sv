@@ -5,7 +5,7 @@ bind sq_fetch sq_tb_cover_fetch u_cover_fetch (
     .rst_ni        (rst_ni),
     .tlb_req_fire_i(tlb_req_valid_o && tlb_req_ready_i),
     .tlb_req_vpn_i (tlb_req_o.vpn),
-    .f1_leaves_i   (f2_valid_o && f2_ready_i),
+    .f1_leaves_i   ((f2_valid_o && f2_ready_i) || hit_valid_o),
     .f1_block_i    (f2_block_o)
 );
 

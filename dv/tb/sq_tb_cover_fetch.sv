@@ -1,4 +1,5 @@
-// Marks every block that leaves F1 on a page that the ITLB has just missed
+// Marks every block that leaves F1, to F2 or as a micro-op cache hit, on a page that the ITLB has
+// just missed
 module sq_tb_cover_fetch
   import sq_pkg::*;
   import sq_tb_cover_pkg::*;

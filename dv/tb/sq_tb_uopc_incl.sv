@@ -181,7 +181,7 @@ module sq_tb_uopc_incl
       if (sample.hit_taken) check_hit(sample);
       if (sample.blk_valid) record_build(sample);
       if (sample.evict_valid) begin
-        u64_t key = way_key(int'(sample.evict_set), int'(sample.evict_way));
+        automatic u64_t key = way_key(int'(sample.evict_set), int'(sample.evict_way));
         if (ways.exists(key)) ways[key].valid = 1'b0;
       end
       if (sample.fence_i) begin

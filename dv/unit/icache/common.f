@@ -20,4 +20,7 @@
 ../../../rtl/sq_itlb.sv
 ../../../rtl/sq_icache_mshr.sv
 ../../../rtl/sq_icache.sv
+../../../rtl/sq_uopc_check.sv
+../../../rtl/sq_uopc_fill.sv
+../../../rtl/sq_uopc.sv
 ../../../rtl/sq_fetch.sv

@@ -16,6 +16,7 @@ module tb;
   localparam int Beats = 64 * 8 / Cfg.AxiDataBits;
   localparam int FtqEntries = Cfg.FtqEntries;
   localparam sq_vpn_t PmpDenyVpn = 36'h405;
+  localparam int IcSetBits = $clog2(Cfg.IcacheBytes / (Cfg.IcacheWays * Cfg.IcacheLineBytes));
   localparam sq_vaddr_t BootPc = 48'h0000_0040_0100;
 
   // Clock and DUT
@@ -57,37 +58,81 @@ module tb;
       .Cfg    (Cfg),
       .axi_r_t(axi_r_t)
   ) dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .fetch_valid_i    (fetch_valid),
-      .fetch_block_i    (fetch_block),
-      .fetch_ready_o    (fetch_ready),
-      .redirect_i       (redirect),
-      .ftq_head_i       (ftq_head),
-      .f2_valid_o       (f2_valid),
-      .f2_block_o       (f2_block),
-      .f2_data_o        (f2_data),
-      .f2_exc_o         (f2_exc),
-      .f2_ready_i       (f2_ready),
-      .fence_i_i        (fence_i),
-      .sfence_vma_i     (sfence_vma),
-      .priv_i           (priv),
-      .satp_mode_i      (satp_mode),
-      .asid_i           (asid),
-      .prefetch_enable_i(prefetch_enable),
-      .tlb_req_valid_o  (tlb_req_valid),
-      .tlb_req_o        (tlb_req),
-      .tlb_req_ready_i  (tlb_req_ready),
-      .tlb_rsp_valid_i  (tlb_rsp_valid),
-      .tlb_rsp_i        (tlb_rsp),
-      .axi_ar_valid_o   (axi_ar_valid),
-      .axi_ar_o         (axi_ar),
-      .axi_ar_ready_i   (axi_ar_ready),
-      .axi_r_valid_i    (axi_r_valid),
-      .axi_r_i          (axi_r),
-      .axi_r_ready_o    (axi_r_ready),
-      .icache_miss_o    (icache_miss),
-      .itlb_miss_o      (itlb_miss)
+      .clk_i                 (clk),
+      .rst_ni                (rst_n),
+      .fetch_valid_i         (fetch_valid),
+      .fetch_block_i         (fetch_block),
+      .fetch_ready_o         (fetch_ready),
+      .redirect_i            (redirect),
+      .ftq_head_i            (ftq_head),
+      .f2_valid_o            (f2_valid),
+      .f2_block_o            (f2_block),
+      .f2_data_o             (f2_data),
+      .f2_exc_o              (f2_exc),
+      .f2_build_o            (),
+      .f2_ppn_o              (),
+      .f2_way_o              (),
+      .f2_ready_i            (f2_ready),
+      .uopc_enable_i         (1'b0),
+      .pend_valid_i          (1'b0),
+      .pend_base_i           ('0),
+      .pend_next_idx_i       ('0),
+      .f2_busy_i             (1'b0),
+      .older_busy_i          (1'b0),
+      .hit_ready_i           (1'b0),
+      .hit_valid_o           (),
+      .hit_lanes_o           (),
+      .hit_uop_o             (),
+      .hit_summary_o         (),
+      .hit_redirect_o        (),
+      .hit_trail_valid_o     (),
+      .hit_trail_half_o      (),
+      .s2_pred_i             ('0),
+      .s2_next_pc_i          ('0),
+      .last_valid_o          (),
+      .last_idx_o            (),
+      .last_fits_o           (),
+      .last_cut_o            (),
+      .last_redirect_o       (),
+      .fill_blk_valid_i      (1'b0),
+      .fill_blk_idx_i        ('0),
+      .fill_blk_pc_i         ('0),
+      .fill_blk_ppn_i        ('0),
+      .fill_blk_way_i        ('0),
+      .fill_blk_pend_i       (1'b0),
+      .fill_blk_summary_i    ('0),
+      .fill_blk_end_i        ('0),
+      .fill_blk_trail_valid_i(1'b0),
+      .fill_blk_trail_half_i ('0),
+      .fill_blk_count_i      ('0),
+      .fill_row_valid_i      (1'b0),
+      .fill_row_lanes_i      ('0),
+      .fill_row_uop_i        ('0),
+      .build_cancel_o        (),
+      .evict_valid_o         (evict_valid),
+      .evict_set_o           (evict_set),
+      .evict_way_o           (),
+      .fence_i_i             (fence_i),
+      .sfence_vma_i          (sfence_vma),
+      .priv_i                (priv),
+      .satp_mode_i           (satp_mode),
+      .asid_i                (asid),
+      .prefetch_enable_i     (prefetch_enable),
+      .tlb_req_valid_o       (tlb_req_valid),
+      .tlb_req_o             (tlb_req),
+      .tlb_req_ready_i       (tlb_req_ready),
+      .tlb_rsp_valid_i       (tlb_rsp_valid),
+      .tlb_rsp_i             (tlb_rsp),
+      .axi_ar_valid_o        (axi_ar_valid),
+      .axi_ar_o              (axi_ar),
+      .axi_ar_ready_i        (axi_ar_ready),
+      .axi_r_valid_i         (axi_r_valid),
+      .axi_r_i               (axi_r),
+      .axi_r_ready_o         (axi_r_ready),
+      .icache_miss_o         (icache_miss),
+      .itlb_miss_o           (itlb_miss),
+      .uopc_hit_o            (),
+      .uopc_miss_o           ()
   );
 
   // Random numbers, the same sequence in every simulator
@@ -306,6 +351,9 @@ module tb;
   logic ar_wait_q;
   sq_axi_ar_t ar_q;
   logic [55:0] ar_log[$];
+  logic evict_valid;
+  logic [IcSetBits-1:0] evict_set;
+  logic [IcSetBits-1:0] evict_log[$];
 
   // Coverage and statistics
   int n_delivered = 0;
@@ -721,6 +769,9 @@ module tb;
       tlb_log.push_back(tlb_req);
     end
 
+    // Every allocation, demand or prefetch, reports the set that it replaces
+    if (evict_valid) evict_log.push_back(evict_set);
+
     // AXI address
     if (axi_ar_valid && axi_ar_ready) begin
       burst_t b;
@@ -1073,6 +1124,7 @@ module tb;
     wait_cycles(2);
     wait_idle();
     ar_log.delete();
+    evict_log.delete();
   endtask
 
   task automatic expect_requests(input string what, input logic [55:0] lines[$]);
@@ -1084,6 +1136,20 @@ module tb;
         fail($sformatf(
              "%s: line %h requested %0d times, expected once", what, lines[i], ar_count(lines[i])));
       end
+    end
+    // The set bits inside the page offset are the same in the virtual and the physical address
+    if (evict_log.size() != lines.size()) begin
+      fail($sformatf("%s: %0d evictions reported, expected %0d", what, evict_log.size(),
+                     lines.size()));
+    end
+    foreach (lines[i]) begin
+      int found;
+      found = -1;
+      foreach (evict_log[e]) begin
+        if (found < 0 && evict_log[e][PageBits-7:0] == lines[i][PageBits-1:6]) found = e;
+      end
+      if (found < 0) fail($sformatf("%s: no eviction reported in the set of line %h", what, lines[i]));
+      else evict_log.delete(found);
     end
   endtask
 

@@ -19,31 +19,54 @@ module tb;
   logic [InWidth-1:0] in_valid_i;
   sq_uop_t [InWidth-1:0] in_uop_i;
   logic in_ready_o;
+  logic in_hold_i;
+  logic [InWidth-1:0] hit_valid_i;
+  sq_uop_t [InWidth-1:0] hit_uop_i;
+  logic hit_ready_o;
   sq_redirect_t redirect_i;
   sq_ftq_idx_t ftq_head_i;
+  logic s2_valid_i;
+  sq_ftq_idx_t s2_idx_i;
   logic [Width-1:0] out_valid_o;
   sq_uop_t [Width-1:0] out_uop_o;
   logic out_ready_i;
   logic [4:0] delivered_o;
 
   sq_uopq #(
-      .Cfg    (Cfg),
-      .InWidth(InWidth)
+      .Cfg     (Cfg),
+      .InWidth (InWidth),
+      .HitWidth(InWidth)
   ) dut (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (in_valid_i),
-      .in_uop_i   (in_uop_i),
-      .in_ready_o (in_ready_o),
-      .redirect_i (redirect_i),
-      .ftq_head_i (ftq_head_i),
-      .out_valid_o(out_valid_o),
-      .out_uop_o  (out_uop_o),
-      .out_ready_i(out_ready_i),
-      .delivered_o(delivered_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_valid_i  (in_hold_i ? '0 : in_valid_i),
+      .in_uop_i    (in_uop_i),
+      .in_ready_o  (in_ready_o),
+      .hit_valid_i (hit_valid_i),
+      .hit_uop_i   (hit_uop_i),
+      .hit_ready_o (hit_ready_o),
+      .redirect_i  (redirect_i),
+      .ftq_head_i  (ftq_head_i),
+      .s2_valid_i  (s2_valid_i),
+      .s2_idx_i    (s2_idx_i),
+      .probe_idx_i ('0),
+      .probe_held_o(),
+      .trim_valid_i(1'b0),
+      .trim_end_i  ('0),
+      .out_valid_o (out_valid_o),
+      .out_uop_o   (out_uop_o),
+      .out_ready_i (out_ready_i),
+      .delivered_o (delivered_o)
   );
 
   always #5 clk_i = ~clk_i;
+
+  // A held row is a micro-op cache hit and goes to the hit port
+  logic accepted;
+
+  assign hit_valid_i = in_hold_i ? in_valid_i : '0;
+  assign hit_uop_i = in_uop_i;
+  assign accepted = in_hold_i ? (hit_ready_o && hit_valid_i[0]) : (in_ready_o && in_valid_i[0]);
 
   // Redirect kill rule
   function automatic bit ref_kill(input sq_redirect_t redirect, input int head, input sq_uop_t uop);
@@ -64,6 +87,19 @@ module tb;
   sq_uop_t head_row[$];
   sq_uop_t body[$];
   bit live;
+
+  // Blocks written before their S2 result wait in the body until S2 reports them
+  int s2_last;
+  int held[$];
+  sq_uop_t last_written;
+  bit written_any;
+  int holds;
+  int releases;
+
+  function automatic bit is_held(input int idx);
+    foreach (held[i]) if (held[i] == idx) return 1;
+    return 0;
+  endfunction
 
   // Micro-op stream in program order
   int block;
@@ -129,6 +165,11 @@ module tb;
     redirect.src = (pick < 3) ? SqSrcBackend : (pick < 4) ? SqSrcOverride : SqSrcPredecode;
     pool = {head_row, body, pending};
     if (redirect.src == SqSrcPredecode) begin
+      // Pre-decode names the youngest block, whose S2 result is already in
+      if (held.size() != 0) begin
+        redirect.valid = 1'b0;
+        return redirect;
+      end
       redirect.ftq_idx = sq_ftq_idx_t'(block);
       redirect.offset  = sq_offset_t'($urandom_range(0, Halfwords) - 1);
     end else if (delivered_any && (pool.size() == 0 || $urandom_range(0, 2) == 0)) begin
@@ -142,6 +183,8 @@ module tb;
     end else begin
       redirect.valid = 1'b0;
     end
+    // A redirect never names a block younger than one still waiting for S2
+    if (held.size() != 0 && age(int'(redirect.ftq_idx)) > age(held[0])) redirect.valid = 1'b0;
     return redirect;
   endfunction
 
@@ -150,6 +193,7 @@ module tb;
     int limit;
     if (delivered_any) limit = last_delivered.ftq_idx;
     else if (head_row.size() != 0) limit = head_row[0].ftq_idx;
+    else if (body.size() != 0) limit = body[0].ftq_idx;
     else if (pending.size() != 0) limit = pending[0].ftq_idx;
     else limit = block;
     if ($urandom_range(0, 3) == 0) head = limit;
@@ -169,6 +213,10 @@ module tb;
     exp_valid = '0;
     foreach (head_row[i]) exp_valid[i] = 1'b1;
     exp_ready = live && (body.size() <= BodyDepth - InWidth);
+    if (hit_ready_o !== (exp_ready && held.size() < 2)) begin
+      $error("hit_ready_o %b with %0d blocks held (body %0d)", hit_ready_o, held.size(), body.size());
+      errors++;
+    end
     exp_delivered = (out_ready_i && head_row.size() != 0) ? head_row.size() : 0;
     if (in_ready_o !== exp_ready) begin
       $error("in_ready_o %b, expected %b (body %0d)", in_ready_o, exp_ready, body.size());
@@ -193,13 +241,38 @@ module tb;
   endtask
 
   // One cycle of the model, in the order the queue applies it
-  function automatic void model_step(input sq_redirect_t redirect, input int commit_head);
+  function automatic void model_step(input sq_redirect_t redirect, input int commit_head,
+                                     input bit s2_valid, input int s2_idx, input bit in_hold);
     sq_uop_t rest[$];
     sq_uop_t incoming[$];
+    int still[$];
+    int s2_next;
     bit hold;
     bit cut;
     int kept;
+    int ready_limit;
     hold = head_row.size() != 0 && !out_ready_i;
+
+    // S2 progress and releases
+    if (redirect.valid) s2_last = redirect.ftq_idx;
+    else if (s2_valid) s2_last = s2_idx;
+    s2_next = (s2_last + 1) % Entries;
+    foreach (held[i]) begin
+      sq_uop_t probe;
+      probe = '0;
+      probe.ftq_idx = sq_ftq_idx_t'(held[i]);
+      probe.offset = sq_offset_t'(-1);
+      if (redirect.valid && redirect.src == SqSrcBackend && int'(redirect.ftq_idx) == held[i])
+        continue;
+      if (ref_kill(redirect, commit_head, probe)) continue;
+      if (s2_valid && s2_idx == held[i]) begin
+        releases++;
+        continue;
+      end
+      if (redirect.valid && int'(redirect.ftq_idx) == held[i]) continue;
+      still.push_back(held[i]);
+    end
+    held = still;
 
     // Micro-ops that leave in the cycle of a redirect that squashes them never commit
     if (out_ready_i && head_row.size() != 0) begin
@@ -213,11 +286,21 @@ module tb;
       head_row.delete();
     end
 
-    if (in_ready_o && in_valid_i[0]) begin
+    if (accepted) begin
       for (int i = 0; i < InWidth; i++) if (in_valid_i[i]) incoming.push_back(in_uop_i[i]);
       written_total += incoming.size();
+      if (in_hold && !ref_kill(
+              redirect, commit_head, incoming[0]
+          ) && (int'(incoming[0].ftq_idx) == s2_next ||
+                int'(incoming[0].ftq_idx) == (s2_next + 1) % Entries)) begin
+        held.push_back(incoming[0].ftq_idx);
+        holds++;
+      end
     end
     rest = {body, incoming};
+
+    // A hit row reaches the head row one cycle after it is written at the earliest
+    ready_limit = in_hold ? body.size() : rest.size();
 
     // Truncate at the first killed micro-op
     cut  = 1'b0;
@@ -251,9 +334,20 @@ module tb;
     if (hold) begin
       body = rest;
     end else begin
-      while (head_row.size() < Width && rest.size() != 0) head_row.push_back(rest.pop_front());
+      while (head_row.size() < Width && rest.size() != 0 && ready_limit != 0 && !is_held(
+          rest[0].ftq_idx
+      )) begin
+        head_row.push_back(rest.pop_front());
+        ready_limit--;
+      end
       body = rest;
     end
+  endfunction
+
+  // A hit row is one block, and only a block that S2 has not reported yet can wait
+  function automatic bit one_block();
+    foreach (pending[i]) if (pending[i].ftq_idx != pending[0].ftq_idx) return 0;
+    return pending.size() != 0;
   endfunction
 
   initial begin
@@ -268,6 +362,10 @@ module tb;
     delivered_any = 1'b0;
     in_valid_i = '0;
     in_uop_i = '0;
+    in_hold_i = 1'b0;
+    s2_valid_i = 1'b0;
+    s2_idx_i = '0;
+    s2_last = Entries - 1;
     redirect_i = '0;
     ftq_head_i = '0;
     out_ready_i = 1'b0;
@@ -284,6 +382,9 @@ module tb;
         rst_ni = 1'b0;
         head_row.delete();
         body.delete();
+        held.delete();
+        written_any = 1'b0;
+        s2_last = Entries - 1;
         live = 1'b0;
         resets++;
         reset_left = $urandom_range(1, 4);
@@ -310,6 +411,25 @@ module tb;
       redirect_i = redirect;
       ftq_head_i = sq_ftq_idx_t'(head);
 
+      // S2 reports blocks in order and never passes the block being written
+      s2_idx_i = sq_ftq_idx_t'((s2_last + 1) % Entries);
+      s2_valid_i = $urandom_range(0, 2) == 0 && age(s2_last) != age(block) &&
+          age((s2_last + 1) % Entries) <= age(block);
+
+      // A held row is a whole block from the micro-op cache. While a block waits, only such rows
+      // of the next blocks follow it, as in the design.
+      begin
+        int last_d;
+        bit fresh;
+        bit in_window;
+        last_d = redirect.valid ? int'(redirect.ftq_idx) : s2_valid_i ? int'(s2_idx_i) : s2_last;
+        fresh = one_block() && (!written_any || pending[0].ftq_idx != last_written.ftq_idx);
+        in_window = fresh && (int'(pending[0].ftq_idx) == (last_d + 1) % Entries ||
+                              int'(pending[0].ftq_idx) == (last_d + 2) % Entries);
+        in_hold_i = fresh && held.size() < 2 && (held.size() != 0 || $urandom_range(0, 1) == 0);
+        if (held.size() != 0 && !(in_hold_i && in_window)) in_valid_i = '0;
+      end
+
       // Checks, mid-cycle
       @(negedge clk_i);
       if (!rst_ni) begin
@@ -332,15 +452,21 @@ module tb;
         continue;
       end
       check_outputs();
-      if (!in_ready_o && in_valid_i[0]) stalls++;
+      if (!accepted && in_valid_i[0]) stalls++;
       if (head_row.size() == Width && !out_ready_i) held_full++;
       if (head_row.size() + body.size() > max_occupancy)
         max_occupancy = head_row.size() + body.size();
 
       // Model update at the edge
       @(posedge clk_i);
-      if (in_ready_o && in_valid_i[0]) pending.delete();
-      model_step(redirect, int'(ftq_head_i));
+      if (accepted) begin
+        last_written = pending[pending.size()-1];
+        written_any  = 1'b1;
+        // The block of a held row is complete
+        if (in_hold_i) next_offset = Halfwords;
+        pending.delete();
+      end
+      model_step(redirect, int'(ftq_head_i), s2_valid_i, int'(s2_idx_i), in_hold_i);
       live = 1'b1;
       if (redirect.valid) begin
         redirects++;
@@ -355,15 +481,16 @@ module tb;
     end
 
     if (partial_kills < 20 || full_flushes < 20 || head_row_cuts < 5 || resets < 3 ||
-        stalls < 100 || max_occupancy < BodyDepth) begin
-      $error("thin stimulus: partial %0d flush %0d head cuts %0d resets %0d stalls %0d max %0d",
-             partial_kills, full_flushes, head_row_cuts, resets, stalls, max_occupancy);
+        stalls < 100 || max_occupancy < BodyDepth || holds < 100 || releases < 50) begin
+      $error("thin stimulus: partial %0d flush %0d head cuts %0d resets %0d stalls %0d max %0d held %0d released %0d",
+             partial_kills, full_flushes, head_row_cuts, resets, stalls, max_occupancy, holds,
+             releases);
       errors++;
     end
     $display(
-        "uopq %s in %0d: written %0d delivered %0d, redirects %0d (partial %0d, flush %0d, head cut %0d), max %0d, resets %0d, errors %0d",
+        "uopq %s in %0d: written %0d delivered %0d, redirects %0d (partial %0d, flush %0d, head cut %0d), max %0d, resets %0d, held %0d, released %0d, errors %0d",
         Small ? "small" : "large", InWidth, written_total, delivered_total, redirects,
-        partial_kills, full_flushes, head_row_cuts, max_occupancy, resets, errors);
+        partial_kills, full_flushes, head_row_cuts, max_occupancy, resets, holds, releases, errors);
     if (errors != 0) $fatal(1, "micro-op queue test failed");
     $display("PASS");
     $finish;

@@ -1,0 +1,424 @@
+// Directed testbench of the micro-op cache: fill, hit rule, delivery limit, inclusion and fence.i
+module tb;
+  import sq_pkg::*;
+
+  parameter bit Small = 1'b0;
+
+  localparam sq_cfg_t Cfg = Small ? SqSmallCfg : SqLargeCfg;
+  localparam int unsigned Width = Cfg.DecodeWidth;
+  localparam int unsigned HitWidth = 2 * Width;
+  localparam int unsigned Halfwords = Cfg.FetchBytes / 2;
+  localparam int unsigned PacketBits = $clog2(Cfg.FetchBytes);
+  localparam int unsigned BaseBits = VaddrBits - PacketBits;
+  localparam int unsigned IcWayBits = $clog2(Cfg.IcacheWays);
+  localparam int unsigned IcSetBits = $clog2(
+      Cfg.IcacheBytes / (Cfg.IcacheWays * Cfg.IcacheLineBytes)
+  );
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic enable;
+  logic rd_req;
+  sq_vaddr_t rd_pc;
+  sq_fetch_block_t lookup_block;
+  sq_ppn_t lookup_ppn;
+  logic pend_valid;
+  logic [BaseBits-1:0] pend_base;
+  sq_ftq_idx_t pend_next_idx;
+  logic hit;
+  logic [HitWidth-1:0] hit_lanes;
+  sq_uop_t [HitWidth-1:0] hit_uop;
+  sq_pd_summary_t hit_summary;
+  sq_pd_redirect_t hit_redirect;
+  logic hit_trail_valid;
+  logic [15:0] hit_trail_half;
+  logic blk_valid;
+  sq_ftq_idx_t blk_idx;
+  sq_vaddr_t blk_pc;
+  sq_ppn_t blk_ppn;
+  logic [IcWayBits-1:0] blk_way;
+  logic blk_pend;
+  sq_pd_summary_t blk_summary;
+  sq_hw_t blk_end;
+  logic blk_trail_valid;
+  logic [15:0] blk_trail_half;
+  logic [4:0] blk_count;
+  logic row_valid;
+  logic [Width-1:0] row_lanes;
+  sq_uop_t [Width-1:0] row_uop;
+  sq_redirect_t redirect;
+  logic fence_i;
+  logic backend_redirect;
+  logic evict_valid;
+  logic [IcSetBits-1:0] evict_set;
+  logic [IcWayBits-1:0] evict_way;
+  logic fill_blocked;
+  logic fill_waiting;
+  logic last_valid;
+  sq_ftq_idx_t last_idx;
+  logic last_fits;
+  logic last_cut;
+  sq_pd_redirect_t last_redirect;
+  logic build;
+
+  sq_uopc #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .enable_i          (enable),
+      .rd_req_i          (rd_req),
+      .rd_pc_i           (rd_pc),
+      .lookup_block_i    (lookup_block),
+      .lookup_ppn_i      (lookup_ppn),
+      .pend_valid_i      (pend_valid),
+      .pend_base_i       (pend_base),
+      .pend_next_idx_i   (pend_next_idx),
+      .hit_o             (hit),
+      .hit_lanes_o       (hit_lanes),
+      .hit_uop_o         (hit_uop),
+      .hit_summary_o     (hit_summary),
+      .hit_redirect_o    (hit_redirect),
+      .hit_trail_valid_o (hit_trail_valid),
+      .hit_trail_half_o  (hit_trail_half),
+      .s2_pred_i         (lookup_block.pred),
+      .s2_next_pc_i      (lookup_block.next_pc),
+      .last_valid_o      (last_valid),
+      .last_idx_o        (last_idx),
+      .last_fits_o       (last_fits),
+      .last_cut_o        (last_cut),
+      .last_redirect_o   (last_redirect),
+      .hit_taken_i       (1'b0),
+      .miss_taken_i      (1'b0),
+      .build_o           (build),
+      .blk_valid_i       (blk_valid),
+      .blk_idx_i         (blk_idx),
+      .blk_pc_i          (blk_pc),
+      .blk_ppn_i         (blk_ppn),
+      .blk_way_i         (blk_way),
+      .blk_pend_i        (blk_pend),
+      .blk_summary_i     (blk_summary),
+      .blk_end_i         (blk_end),
+      .blk_trail_valid_i (blk_trail_valid),
+      .blk_trail_half_i  (blk_trail_half),
+      .blk_count_i       (blk_count),
+      .row_valid_i       (row_valid),
+      .row_lanes_i       (row_lanes),
+      .row_uop_i         (row_uop),
+      .redirect_i        (redirect),
+      .ftq_head_i        ('0),
+      .fence_i_i         (fence_i),
+      .backend_redirect_i(backend_redirect),
+      .evict_valid_i     (evict_valid),
+      .evict_set_i       (evict_set),
+      .evict_way_i       (evict_way),
+      .fill_blocked_o    (fill_blocked),
+      .fill_waiting_o    (fill_waiting)
+  );
+
+  always #5 clk = ~clk;
+
+  int errors;
+  int checks;
+
+  task automatic fail(input string text);
+    $error("%s", text);
+    errors++;
+  endtask
+
+  // Stored micro-op of a block: one halfword each from the first offset, tagged by the block
+  function automatic sq_uop_t make_uop(input int tag, input int number, input int first);
+    sq_uop_t uop;
+    uop = '0;
+    uop.offset = sq_offset_t'(first + number);
+    uop.len_hw = 3'd1;
+    uop.cls = SqUopAlu;
+    uop.insn = 32'(tag * 256 + number);
+    return uop;
+  endfunction
+
+  function automatic sq_pd_summary_t no_cfi();
+    return '0;
+  endfunction
+
+  function automatic sq_pd_summary_t branch_at(input int slot);
+    sq_pd_summary_t summary;
+    summary = '0;
+    summary.cfi[0].valid = 1'b1;
+    summary.cfi[0].offset = sq_hw_t'(slot);
+    summary.cfi[0].kind = SqCfiBranch;
+    summary.cfi[0].target_lo = '0;
+    summary.cfi[0].carry = SqCarrySame;
+    return summary;
+  endfunction
+
+  function automatic sq_vaddr_t packet_pc(input int packet, input int start);
+    return sq_vaddr_t'(48'h0000_8000_0000 + packet * Cfg.FetchBytes + 2 * start);
+  endfunction
+
+  // A block leaves F2, then its rows leave F4 on the next cycles
+  task automatic fill(input int tag, input sq_vaddr_t pc, input sq_ppn_t ppn, input int way,
+                      input bit pend, input int count, input int end_offset,
+                      input sq_pd_summary_t summary);
+    int first;
+    int sent;
+    first = pend ? -1 : int'(pc[PacketBits-1:1]);
+    blk_valid = 1'b1;
+    blk_idx = sq_ftq_idx_t'(tag);
+    blk_pc = pc;
+    blk_ppn = ppn;
+    blk_way = IcWayBits'(way);
+    blk_pend = pend;
+    blk_summary = summary;
+    blk_end = sq_hw_t'(end_offset);
+    blk_trail_valid = 1'b0;
+    blk_trail_half = '0;
+    blk_count = 5'(count);
+    @(posedge clk);
+    #1 blk_valid = 1'b0;
+    sent = 0;
+    while (sent < count) begin
+      row_valid = 1'b1;
+      row_lanes = '0;
+      row_uop   = '0;
+      for (int lane = 0; lane < Width && sent < count; lane++) begin
+        row_lanes[lane] = 1'b1;
+        row_uop[lane] = make_uop(tag, sent, first);
+        row_uop[lane].ftq_idx = sq_ftq_idx_t'(tag);
+        sent++;
+      end
+      @(posedge clk);
+      #1 row_valid = 1'b0;
+    end
+    repeat (4) @(posedge clk);
+    #1;
+    checks++;
+    if (fill_waiting !== 1'b0) fail($sformatf("fill of tag %0d still waits for the port", tag));
+  endtask
+
+  // Read in one cycle, compare in the next
+  // The predicted conditional slots are the summary's branches unless told otherwise
+  task automatic lookup(input sq_vaddr_t pc, input sq_ppn_t ppn, input bit pend, input int tag,
+                        input int pred_end, input bit taken, input sq_vaddr_t next_pc,
+                        input sq_pd_summary_t slots_from = '0);
+    rd_req = 1'b1;
+    rd_pc  = pc;
+    @(posedge clk);
+    #1 rd_req = 1'b0;
+    lookup_block = '0;
+    lookup_block.ftq_idx = sq_ftq_idx_t'(tag);
+    lookup_block.start_pc = pc;
+    lookup_block.next_pc = next_pc;
+    lookup_block.pred.taken = taken;
+    lookup_block.pred.end_offset = sq_hw_t'(pred_end);
+    for (int slot = 0; slot < 2; slot++) begin
+      lookup_block.pred.slots[slot].valid = slots_from.cfi[slot].valid;
+      lookup_block.pred.slots[slot].offset = slots_from.cfi[slot].offset;
+      lookup_block.pred.slots[slot].kind = slots_from.cfi[slot].kind;
+    end
+    lookup_ppn = ppn;
+    pend_valid = pend;
+    pend_base = pc[VaddrBits-1:PacketBits];
+    pend_next_idx = sq_ftq_idx_t'(tag);
+    #1;
+  endtask
+
+  task automatic expect_miss(input string what);
+    checks++;
+    if (hit !== 1'b0) fail($sformatf("%s: hit, expected a miss", what));
+  endtask
+
+  // A hit of the block filled under tag, with count micro-ops up to the delivered end
+  task automatic expect_hit(input string what, input int tag, input int first, input int count,
+                            input bit mismatch);
+    checks++;
+    if (hit !== 1'b1) begin
+      fail($sformatf("%s: miss, expected a hit", what));
+      return;
+    end
+    for (int lane = 0; lane < HitWidth; lane++) begin
+      if (hit_lanes[lane] !== (lane < count))
+        fail($sformatf("%s: lane %0d valid %b", what, lane, hit_lanes[lane]));
+      if (lane < count && (hit_uop[lane].insn !== 32'(tag * 256 + lane) ||
+                           int'(hit_uop[lane].offset) != first + lane ||
+                           hit_uop[lane].ftq_idx !== sq_ftq_idx_t'(tag)))
+        fail($sformatf(
+             "%s: lane %0d holds insn %h offset %0d",
+             what,
+             lane,
+             hit_uop[lane].insn,
+             int'(hit_uop[lane].offset)
+             ));
+    end
+    if (hit_redirect.valid !== mismatch)
+      fail($sformatf("%s: pre-decode mismatch %b, expected %b", what, hit_redirect.valid, mismatch
+           ));
+  endtask
+
+  localparam sq_ppn_t PpnA = sq_ppn_t'(44'h123);
+  localparam sq_ppn_t PpnB = sq_ppn_t'(44'h456);
+
+  initial begin
+    sq_vaddr_t pc;
+    sq_vaddr_t fall;
+    int two;
+    enable = 1'b1;
+    rd_req = 1'b0;
+    rd_pc = '0;
+    lookup_block = '0;
+    lookup_ppn = '0;
+    pend_valid = 1'b0;
+    pend_base = '0;
+    pend_next_idx = '0;
+    blk_valid = 1'b0;
+    row_valid = 1'b0;
+    row_lanes = '0;
+    row_uop = '0;
+    redirect = '0;
+    fence_i = 1'b0;
+    backend_redirect = 1'b0;
+    evict_valid = 1'b0;
+    evict_set = '0;
+    evict_way = '0;
+    blk_idx = '0;
+    blk_pc = '0;
+    blk_ppn = '0;
+    blk_way = '0;
+    blk_pend = 1'b0;
+    blk_summary = '0;
+    blk_end = '0;
+    blk_trail_valid = 1'b0;
+    blk_trail_half = '0;
+    blk_count = '0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    #1;
+
+    two  = Width + Width / 2;
+
+    // Single-line block, whole packet, no control flow
+    pc   = packet_pc(0, 0);
+    fall = packet_pc(1, 0);
+    fill(1, pc, PpnA, 0, 1'b0, Width - 1, Halfwords - 1, no_cfi());
+    lookup(pc, PpnA, 1'b0, 1, Halfwords - 1, 1'b0, fall);
+    expect_hit("single line", 1, 0, Width - 1, 1'b0);
+
+    // Another physical page, another start halfword, a pending half: each misses
+    lookup(pc, PpnB, 1'b0, 1, Halfwords - 1, 1'b0, fall);
+    expect_miss("other page");
+    lookup(packet_pc(0, 1), PpnA, 1'b0, 1, Halfwords - 1, 1'b0, fall);
+    expect_miss("other start");
+    lookup(pc, PpnA, 1'b1, 1, Halfwords - 1, 1'b0, fall);
+    expect_miss("pending half differs");
+
+    // Two-line block, delivered in one hit
+    pc = packet_pc(2, 0);
+    fill(2, pc, PpnA, 1, 1'b0, two, Halfwords - 1, no_cfi());
+    lookup(pc, PpnA, 1'b0, 2, Halfwords - 1, 1'b0, packet_pc(3, 0));
+    expect_hit("two lines", 2, 0, two, 1'b0);
+
+    // Block that began with a pending half
+    pc = packet_pc(5, 0);
+    fill(3, pc, PpnA, 2, 1'b1, 3, Halfwords - 1, no_cfi());
+    lookup(pc, PpnA, 1'b1, 3, Halfwords - 1, 1'b0, packet_pc(6, 0));
+    expect_hit("pending half", 3, -1, 3, 1'b0);
+    lookup(pc, PpnA, 1'b0, 3, Halfwords - 1, 1'b0, packet_pc(6, 0));
+    expect_miss("pending half missing");
+
+    // A branch at halfword 2 predicted taken: delivery stops there (micro-ops at 0, 1 and 2)
+    pc = packet_pc(8, 0);
+    fill(4, pc, PpnA, 3, 1'b0, Width - 1, Halfwords - 1, branch_at(2));
+    lookup(pc, PpnA, 1'b0, 4, 2, 1'b1, sq_target_expand(pc, '{lo: '0, carry: SqCarrySame}),
+           branch_at(2));
+    expect_hit("taken branch", 4, 0, 3, 1'b0);
+
+    // The same branch with a wrong target: delivered to the branch, with a redirect
+    lookup(pc, PpnA, 1'b0, 4, 2, 1'b1, packet_pc(40, 0), branch_at(2));
+    expect_hit("wrong target", 4, 0, 3, 1'b1);
+    checks++;
+    if (hit_redirect.target !== sq_target_expand(pc, '{lo: '0, carry: SqCarrySame}))
+      fail($sformatf("wrong target: redirect to %h", hit_redirect.target));
+
+    // Fall-through without a slot for the branch: only the history is repaired, to the same PC
+    lookup(pc, PpnA, 1'b0, 4, Halfwords - 1, 1'b0, packet_pc(9, 0));
+    expect_hit("branch missing from the slots", 4, 0, Width - 1, 1'b1);
+    checks++;
+    if (hit_redirect.target !== packet_pc(9, 0) || hit_redirect.taken !== 1'b0 ||
+        hit_redirect.end_offset !== sq_hw_t'(Halfwords - 1))
+      fail($sformatf("history repair: redirect to %h, taken %b, end %0d", hit_redirect.target,
+                     hit_redirect.taken, hit_redirect.end_offset));
+    lookup(pc, PpnA, 1'b0, 4, Halfwords - 1, 1'b0, packet_pc(9, 0), branch_at(2));
+    expect_hit("branch in the slots, not taken", 4, 0, Width - 1, 1'b0);
+
+    // A predicted end on no instruction (false hit): the end is recomputed to the packet end
+    lookup(pc, PpnA, 1'b0, 4, 1, 1'b1, packet_pc(40, 0));
+    expect_hit("false hit", 4, 0, Width - 1, 1'b1);
+
+    // A line that ends before the checked end misses
+    pc = packet_pc(10, 0);
+    fill(5, pc, PpnA, 0, 1'b0, 3, 2, branch_at(2));
+    lookup(pc, PpnA, 1'b0, 5, Halfwords - 1, 1'b0, packet_pc(11, 0));
+    expect_miss("line shorter than the block");
+    lookup(pc, PpnA, 1'b0, 5, 2, 1'b1, sq_target_expand(pc, '{lo: '0, carry: SqCarrySame}),
+           branch_at(2));
+    expect_hit("line as long as the block", 5, 0, 3, 1'b0);
+
+    // Eviction of the cache line of block 1 (way 0) removes it and leaves block 2 (way 1)
+    evict_valid = 1'b1;
+    evict_set   = packet_pc(0, 0) [$clog2(Cfg.IcacheLineBytes)+:IcSetBits];
+    evict_way   = '0;
+    @(posedge clk);
+    #1 evict_valid = 1'b0;
+    lookup(packet_pc(0, 0), PpnA, 1'b0, 1, Halfwords - 1, 1'b0, packet_pc(1, 0));
+    expect_miss("evicted");
+    lookup(packet_pc(2, 0), PpnA, 1'b0, 2, Halfwords - 1, 1'b0, packet_pc(3, 0));
+    expect_hit("other way kept", 2, 0, two, 1'b0);
+
+    // An eviction while the block is between F2 and the fill cancels the fill
+    pc = packet_pc(12, 0);
+    blk_valid = 1'b0;
+    fork
+      fill(6, pc, PpnA, 2, 1'b0, 2, Halfwords - 1, no_cfi());
+      begin
+        @(posedge clk);
+        #2 evict_valid = 1'b1;
+        evict_set = pc[$clog2(Cfg.IcacheLineBytes)+:IcSetBits];
+        evict_way = 2'd2;
+        @(posedge clk);
+        #1 evict_valid = 1'b0;
+      end
+    join
+    lookup(pc, PpnA, 1'b0, 6, Halfwords - 1, 1'b0, packet_pc(13, 0));
+    expect_miss("fill cancelled by an eviction");
+
+    // fence.i clears everything, and nothing fills until a back-end redirect
+    fence_i = 1'b1;
+    @(posedge clk);
+    #1 fence_i = 1'b0;
+    lookup(packet_pc(2, 0), PpnA, 1'b0, 2, Halfwords - 1, 1'b0, packet_pc(3, 0));
+    expect_miss("after fence.i");
+    pc = packet_pc(14, 0);
+    fill(7, pc, PpnA, 0, 1'b0, 2, Halfwords - 1, no_cfi());
+    lookup(pc, PpnA, 1'b0, 7, Halfwords - 1, 1'b0, packet_pc(15, 0));
+    expect_miss("fill inside the fence.i window");
+    backend_redirect = 1'b1;
+    @(posedge clk);
+    #1 backend_redirect = 1'b0;
+    fill(7, pc, PpnA, 0, 1'b0, 2, Halfwords - 1, no_cfi());
+    lookup(pc, PpnA, 1'b0, 7, Halfwords - 1, 1'b0, packet_pc(15, 0));
+    expect_hit("fill after the redirect", 7, 0, 2, 1'b0);
+
+    // Disabled: no hit
+    enable = 1'b0;
+    lookup(pc, PpnA, 1'b0, 7, Halfwords - 1, 1'b0, packet_pc(15, 0));
+    expect_miss("disabled");
+    enable = 1'b1;
+
+    $display("tb_uopc %s: %0d checks, %0d errors", Small ? "small" : "large", checks, errors);
+    if (errors != 0 || checks < 22) $fatal(1, "tb_uopc FAILED");
+    $display("tb_uopc PASSED");
+    $finish;
+  end
+
+endmodule

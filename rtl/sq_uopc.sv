@@ -1,0 +1,579 @@
+// Micro-op cache: lines of decoded micro-ops beside the instruction cache.
+// Every way of a set is read in F0 with the ITLB search, and F1 compares the tags with the block's
+// physical page, start halfword and pending state. A block of up to twice the decode width takes
+// an even way and the odd way after it. A hit is checked against the block's prediction from the
+// stored pre-decode summary and delivered up to the checked end. Lines are filled from F4 through
+// the fill buffer whenever no lookup uses the port, and an instruction-cache eviction or fence.i
+// clears the valid bits of every line whose bytes came from there.
+module sq_uopc
+  import sq_pkg::*;
+#(
+    parameter sq_cfg_t Cfg = SqLargeCfg,
+    localparam int unsigned DecodeWidth = Cfg.DecodeWidth,
+    localparam int unsigned HitWidth = 2 * Cfg.DecodeWidth,
+    localparam int unsigned PacketBits = $clog2(Cfg.FetchBytes),
+    localparam int unsigned IcWayBits = $clog2(Cfg.IcacheWays),
+    localparam int unsigned IcSetBits = $clog2(
+        Cfg.IcacheBytes / (Cfg.IcacheWays * Cfg.IcacheLineBytes)
+    )
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic enable_i,
+
+    // Array read in F0, or again for the block that stays in F1
+    input logic      rd_req_i,
+    input sq_vaddr_t rd_pc_i,
+
+    // Lookup in F1
+    input sq_fetch_block_t lookup_block_i,
+    input sq_ppn_t lookup_ppn_i,
+    input logic pend_valid_i,
+    input logic [VaddrBits-PacketBits-1:0] pend_base_i,
+    input sq_ftq_idx_t pend_next_idx_i,
+    output logic hit_o,
+    output logic [HitWidth-1:0] hit_lanes_o,
+    output sq_uop_t [HitWidth-1:0] hit_uop_o,
+    output sq_pd_summary_t hit_summary_o,
+    output sq_pd_redirect_t hit_redirect_o,
+    output logic hit_trail_valid_o,
+    output logic [15:0] hit_trail_half_o,
+
+    // The last hit checked again against S2's prediction
+    input sq_pred_t s2_pred_i,
+    input sq_vaddr_t s2_next_pc_i,
+    output logic last_valid_o,
+    output sq_ftq_idx_t last_idx_o,
+    output logic last_fits_o,
+    output logic last_cut_o,
+    output sq_pd_redirect_t last_redirect_o,
+
+    // Outcome of the block that leaves F1, and build mode
+    input  logic hit_taken_i,
+    input  logic miss_taken_i,
+    output logic build_o,
+
+    // Blocks leaving F2 for the build
+    input logic                           blk_valid_i,
+    input sq_ftq_idx_t                    blk_idx_i,
+    input sq_vaddr_t                      blk_pc_i,
+    input sq_ppn_t                        blk_ppn_i,
+    input logic           [IcWayBits-1:0] blk_way_i,
+    input logic                           blk_pend_i,
+    input sq_pd_summary_t                 blk_summary_i,
+    input sq_hw_t                         blk_end_i,
+    input logic                           blk_trail_valid_i,
+    input logic           [         15:0] blk_trail_half_i,
+    input logic           [          4:0] blk_count_i,
+
+    // Rows leaving F4
+    input logic                      row_valid_i,
+    input logic    [DecodeWidth-1:0] row_lanes_i,
+    input sq_uop_t [DecodeWidth-1:0] row_uop_i,
+
+    // Redirect, FTQ order, fences and evictions
+    input sq_redirect_t redirect_i,
+    input sq_ftq_idx_t ftq_head_i,
+    input logic fence_i_i,
+    input logic backend_redirect_i,
+    input logic evict_valid_i,
+    input logic [IcSetBits-1:0] evict_set_i,
+    input logic [IcWayBits-1:0] evict_way_i,
+    output logic fill_blocked_o,
+    output logic fill_waiting_o
+);
+
+  localparam int unsigned Ways = 4;
+  localparam int unsigned WayBits = $clog2(Ways);
+  localparam int unsigned Pairs = Ways / 2;
+  localparam int unsigned Sets = Cfg.UopCacheLines / Ways;
+  localparam int unsigned SetBits = $clog2(Sets);
+  localparam int unsigned SetTop = PacketBits + SetBits;
+  localparam int unsigned VtagBits = PageBits - SetTop;
+  localparam int unsigned StartBits = PacketBits - 1;
+  localparam int unsigned TagBits = PpnBits + VtagBits + StartBits + 1;
+  localparam int unsigned LineOffsetBits = $clog2(Cfg.IcacheLineBytes);
+  localparam int unsigned IcTop = LineOffsetBits + IcSetBits;
+  localparam int unsigned IcHighBits = IcTop - SetTop;
+  localparam int unsigned IcLowBits = IcSetBits - IcHighBits;
+  localparam int unsigned UopBits = $bits(sq_uop_t) - FtqIdxBits;
+  localparam int unsigned Halfwords = Cfg.FetchBytes / 2;
+  localparam int unsigned CountBits = $clog2(DecodeWidth + 1);
+
+  if (VtagBits < 1 || IcHighBits < 1 || SetTop < LineOffsetBits) begin : g_geometry_check
+    $error("sq_uopc: a set must lie inside one page and one cache line's set bits");
+  end
+
+  typedef logic [TagBits-1:0] tag_t;
+
+  typedef struct packed {
+    tag_t tag;
+    logic second;
+    logic has_second;
+    sq_hw_t end_offset;
+    sq_pd_summary_t summary;
+    logic trail_valid;
+    logic [15:0] trail_half;
+    logic [DecodeWidth-1:0] lanes;
+    logic [DecodeWidth-1:0][UopBits-1:0] uops;
+  } line_t;
+
+  localparam int unsigned LineBits = $bits(line_t);
+
+  // fence.i window and the fill enable
+  logic fence_pending_q;
+  logic cancel_all;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) fence_pending_q <= 1'b0;
+    else if (fence_i_i) fence_pending_q <= 1'b1;
+    else if (backend_redirect_i) fence_pending_q <= 1'b0;
+  end
+
+  assign cancel_all = fence_i_i || fence_pending_q || !enable_i;
+  assign fill_blocked_o = cancel_all;
+
+  // Fill buffer
+  logic buf_valid;
+  logic buf_second;
+  logic buf_has_second;
+  sq_vaddr_t buf_pc;
+  sq_ppn_t buf_ppn;
+  logic [IcWayBits-1:0] buf_way;
+  logic buf_pend;
+  sq_pd_summary_t buf_summary;
+  sq_hw_t buf_end;
+  logic buf_trail_valid;
+  logic [15:0] buf_trail_half;
+  logic [DecodeWidth-1:0] buf_lanes;
+  logic [DecodeWidth-1:0][UopBits-1:0] buf_uop;
+  logic buf_written;
+
+  // Blocks of more than two rows, or whose edge instruction starts in the previous cache line,
+  // are not installed
+  logic blk_fits;
+  logic blk_has_second;
+
+  assign blk_has_second = blk_count_i > 5'(DecodeWidth);
+  assign blk_fits = (blk_count_i != '0) && (blk_count_i <= 5'(2 * DecodeWidth)) &&
+      !(blk_pend_i && blk_pc_i[LineOffsetBits-1:PacketBits] == '0);
+
+  sq_uopc_fill #(
+      .Cfg(Cfg)
+  ) u_fill (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .blk_valid_i      (blk_valid_i && blk_fits && !cancel_all),
+      .blk_idx_i        (blk_idx_i),
+      .blk_pc_i         (blk_pc_i),
+      .blk_ppn_i        (blk_ppn_i),
+      .blk_way_i        (blk_way_i),
+      .blk_pend_i       (blk_pend_i),
+      .blk_summary_i    (blk_summary_i),
+      .blk_end_i        (blk_end_i),
+      .blk_trail_valid_i(blk_trail_valid_i),
+      .blk_trail_half_i (blk_trail_half_i),
+      .blk_has_second_i (blk_has_second),
+      .row_valid_i      (row_valid_i),
+      .row_lanes_i      (row_lanes_i),
+      .row_uop_i        (row_uop_i),
+      .redirect_i       (redirect_i),
+      .ftq_head_i       (ftq_head_i),
+      .cancel_all_i     (cancel_all),
+      .evict_valid_i    (evict_valid_i),
+      .evict_set_i      (evict_set_i),
+      .evict_way_i      (evict_way_i),
+      .buf_valid_o      (buf_valid),
+      .buf_second_o     (buf_second),
+      .buf_has_second_o (buf_has_second),
+      .buf_pc_o         (buf_pc),
+      .buf_ppn_o        (buf_ppn),
+      .buf_way_o        (buf_way),
+      .buf_pend_o       (buf_pend),
+      .buf_summary_o    (buf_summary),
+      .buf_end_o        (buf_end),
+      .buf_trail_valid_o(buf_trail_valid),
+      .buf_trail_half_o (buf_trail_half),
+      .buf_lanes_o      (buf_lanes),
+      .buf_uop_o        (buf_uop),
+      .buf_written_i    (buf_written)
+  );
+
+  // Valid bits and the cache location of every line
+  logic [Ways-1:0] valid_q[Sets];
+  logic [IcHighBits-1:0] ic_high_q[Sets][Ways];
+  logic [IcWayBits-1:0] ic_way_q[Sets][Ways];
+
+  // Line 0 of a two-line block stays invalid until line 1 is written next to it
+  logic open_valid_q;
+  logic [SetBits-1:0] open_set_q;
+  logic [WayBits-1:0] open_way_q;
+
+  // Port: lookups first, then the fill buffer
+  logic [SetBits-1:0] buf_set;
+  logic [Ways-1:0] buf_set_valid;
+  logic fill_go;
+  logic fill_write;
+  logic [WayBits-1:0] fill_way;
+  logic [Ways-1:0] way_write;
+  line_t fill_line;
+  logic [7:0] lfsr_q;
+
+  assign buf_set = buf_pc[PacketBits+:SetBits];
+  assign buf_set_valid = valid_q[buf_set];
+  assign fill_go = buf_valid && !rd_req_i;
+  assign buf_written = fill_go;
+  assign fill_waiting_o = buf_valid;
+
+  // Line 1 goes next to its open line 0, else it is dropped
+  always_comb begin
+    logic found;
+    fill_way = '0;
+    found = 1'b0;
+    fill_write = fill_go;
+    if (buf_second) begin
+      fill_way   = open_way_q | WayBits'(1);
+      fill_write = fill_go && open_valid_q && (open_set_q == buf_set);
+    end else if (buf_has_second) begin
+      for (int p = 0; p < Pairs; p++) begin
+        if (!found && buf_set_valid[2*p+:2] == 2'b00) begin
+          fill_way = WayBits'(2 * p);
+          found = 1'b1;
+        end
+      end
+      if (!found) fill_way = {lfsr_q[WayBits-2:0], 1'b0};
+    end else begin
+      for (int w = 0; w < Ways; w++) begin
+        if (!found && !buf_set_valid[w]) begin
+          fill_way = WayBits'(w);
+          found = 1'b1;
+        end
+      end
+      if (!found) fill_way = lfsr_q[WayBits-1:0];
+    end
+    for (int w = 0; w < Ways; w++) way_write[w] = fill_write && (fill_way == WayBits'(w));
+  end
+
+  always_comb begin
+    fill_line = '0;
+    fill_line.tag = {buf_ppn, buf_pc[PageBits-1:SetTop], buf_pc[PacketBits-1:1], buf_pend};
+    fill_line.second = buf_second;
+    fill_line.has_second = buf_has_second;
+    fill_line.end_offset = buf_end;
+    fill_line.summary = buf_summary;
+    fill_line.trail_valid = buf_trail_valid;
+    fill_line.trail_half = buf_trail_half;
+    fill_line.lanes = buf_lanes;
+    fill_line.uops = buf_uop;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) lfsr_q <= 8'hb4;
+    else lfsr_q <= {lfsr_q[6:0], lfsr_q[7] ^ lfsr_q[5] ^ lfsr_q[4] ^ lfsr_q[3]};
+  end
+
+  // Arrays, one macro per way
+  logic [SetBits-1:0] rd_set;
+  line_t [Ways-1:0] rd_line;
+
+  assign rd_set = rd_pc_i[PacketBits+:SetBits];
+
+  for (genvar w = 0; w < Ways; w++) begin : g_way
+    logic [LineBits-1:0] rdata;
+    sq_sram_sp #(
+        .Depth(Sets),
+        .Width(LineBits)
+    ) u_line (
+        .clk_i  (clk_i),
+        .req_i  (rd_req_i || way_write[w]),
+        .we_i   (!rd_req_i),
+        .addr_i (rd_req_i ? rd_set : buf_set),
+        .wdata_i(fill_line),
+        .rdata_o(rdata)
+    );
+    assign rd_line[w] = line_t'(rdata);
+  end
+
+  // Valid bits: the fill sets, then evictions and fence.i clear
+  logic evict_hits[Sets][Ways];
+
+  always_comb begin
+    for (int s = 0; s < Sets; s++) begin
+      for (int w = 0; w < Ways; w++) begin
+        evict_hits[s][w] = evict_valid_i && (ic_way_q[s][w] == evict_way_i) &&
+            (ic_high_q[s][w] == evict_set_i[IcSetBits-1-:IcHighBits]) &&
+            (IcLowBits'(s >> (LineOffsetBits - PacketBits)) == evict_set_i[IcLowBits-1:0]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < Sets; s++) valid_q[s] <= '0;
+      open_valid_q <= 1'b0;
+    end else begin
+      if (fill_write) begin
+        if (buf_second) begin
+          valid_q[buf_set][open_way_q] <= 1'b1;
+          valid_q[buf_set][fill_way]   <= 1'b1;
+        end else if (buf_has_second) begin
+          valid_q[buf_set][fill_way] <= 1'b0;
+          valid_q[buf_set][fill_way|WayBits'(1)] <= 1'b0;
+        end else begin
+          valid_q[buf_set][fill_way] <= 1'b1;
+        end
+      end
+      if (fill_go) open_valid_q <= !buf_second && buf_has_second && fill_write;
+
+      if (fence_i_i) begin
+        for (int s = 0; s < Sets; s++) valid_q[s] <= '0;
+      end else begin
+        for (int s = 0; s < Sets; s++) begin
+          for (int w = 0; w < Ways; w++) begin
+            if (evict_hits[s][w]) valid_q[s][w] <= 1'b0;
+          end
+        end
+      end
+      if (fence_i_i || evict_valid_i || !enable_i) open_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fill_write) begin
+      ic_high_q[buf_set][fill_way] <= buf_pc[IcTop-1:SetTop];
+      ic_way_q[buf_set][fill_way]  <= buf_way;
+    end
+    if (fill_go && !buf_second) begin
+      open_set_q <= buf_set;
+      open_way_q <= fill_way;
+    end
+  end
+
+  // Lookup
+  logic read_q;
+  logic [SetBits-1:0] lookup_set;
+  logic use_pend;
+  tag_t lookup_tag;
+  logic [Ways-1:0] match;
+  logic [Ways-1:0] first;
+  logic found;
+  logic [WayBits-1:0] hit_way;
+  line_t line0;
+  line_t line1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) read_q <= 1'b0;
+    else read_q <= rd_req_i;
+  end
+
+  assign lookup_set = lookup_block_i.start_pc[PacketBits+:SetBits];
+  assign use_pend = pend_valid_i &&
+      (lookup_block_i.start_pc[VaddrBits-1:PacketBits] == pend_base_i) &&
+      (lookup_block_i.start_pc[PacketBits-1:0] == '0) && (lookup_block_i.ftq_idx == pend_next_idx_i);
+  assign lookup_tag = {
+    lookup_ppn_i,
+    lookup_block_i.start_pc[PageBits-1:SetTop],
+    lookup_block_i.start_pc[PacketBits-1:1],
+    use_pend
+  };
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      match[w] = read_q && valid_q[lookup_set][w] && (rd_line[w].tag == lookup_tag);
+    end
+    for (int p = 0; p < Pairs; p++) begin
+      first[2*p] = match[2*p] && !rd_line[2*p].second &&
+          (!rd_line[2*p].has_second || (match[2*p+1] && rd_line[2*p+1].second));
+      first[2*p+1] = match[2*p+1] && !rd_line[2*p+1].second && !rd_line[2*p+1].has_second;
+    end
+    found   = 1'b0;
+    hit_way = '0;
+    for (int w = 0; w < Ways; w++) begin
+      if (!found && first[w]) begin
+        hit_way = WayBits'(w);
+        found   = 1'b1;
+      end
+    end
+    line0 = rd_line[hit_way];
+    line1 = rd_line[hit_way|WayBits'(1)];
+  end
+
+  // Check against the block's prediction
+  sq_hw_t check_end;
+  logic check_taken;
+  logic check_mismatch;
+  sq_vaddr_t check_target;
+
+  sq_uopc_check #(
+      .Cfg(Cfg)
+  ) u_check (
+      .start_pc_i(lookup_block_i.start_pc),
+      .next_pc_i (lookup_block_i.next_pc),
+      .pred_i    (lookup_block_i.pred),
+      .summary_i (line0.summary),
+      .end_o     (check_end),
+      .taken_o   (check_taken),
+      .mismatch_o(check_mismatch),
+      .target_o  (check_target)
+  );
+
+  assign hit_o = enable_i && found && (line0.end_offset >= check_end);
+
+  // Micro-ops of both lines, packed and cut at the checked end
+  logic [CountBits-1:0] count0;
+
+  always_comb begin
+    count0 = '0;
+    for (int lane = 0; lane < DecodeWidth; lane++) count0 = count0 + CountBits'(line0.lanes[lane]);
+  end
+
+  always_comb begin
+    logic signed [OffsetBits:0] last;
+    for (int lane = 0; lane < HitWidth; lane++) begin
+      hit_lanes_o[lane] = 1'b0;
+      hit_uop_o[lane]   = '0;
+      if (lane < DecodeWidth) begin
+        hit_uop_o[lane]   = sq_uop_t'({lookup_block_i.ftq_idx, line0.uops[lane]});
+        hit_lanes_o[lane] = line0.lanes[lane];
+      end
+      for (int shift = 0; shift <= DecodeWidth; shift++) begin
+        if (count0 == CountBits'(shift) && lane >= shift && lane - shift < DecodeWidth) begin
+          hit_uop_o[lane]   = sq_uop_t'({lookup_block_i.ftq_idx, line1.uops[lane-shift]});
+          hit_lanes_o[lane] = line0.has_second && line1.lanes[lane-shift];
+        end
+      end
+      last = (OffsetBits + 1)'(hit_uop_o[lane].offset) + (OffsetBits + 1)'(hit_uop_o[lane].len_hw) -
+          1'b1;
+      if (last > $signed((OffsetBits + 1)'(check_end))) hit_lanes_o[lane] = 1'b0;
+    end
+  end
+
+  always_comb begin
+    hit_redirect_o = '0;
+    hit_redirect_o.valid = check_mismatch;
+    hit_redirect_o.ftq_idx = lookup_block_i.ftq_idx;
+    hit_redirect_o.taken = check_taken;
+    hit_redirect_o.end_offset = check_end;
+    hit_redirect_o.target = check_target;
+  end
+
+  assign hit_summary_o = line0.summary;
+  assign hit_trail_valid_o = line0.trail_valid && !check_taken &&
+      (check_end == sq_hw_t'(Halfwords - 1));
+  assign hit_trail_half_o = line0.trail_half;
+
+  // Last hit. Its S2 result comes at most one cycle after it leaves F1, and an override of it keeps
+  // the block when the end checked against S2's prediction is not past the end it was served with.
+  logic last_valid_q;
+  sq_ftq_idx_t last_idx_q;
+  sq_vaddr_t last_pc_q;
+  sq_pd_summary_t last_summary_q;
+  sq_hw_t last_end_q;
+  sq_hw_t last_check_end;
+  logic last_check_taken;
+  logic last_check_mismatch;
+  sq_vaddr_t last_check_target;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) last_valid_q <= 1'b0;
+    else if (hit_taken_i) last_valid_q <= 1'b1;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hit_taken_i) begin
+      last_idx_q <= lookup_block_i.ftq_idx;
+      last_pc_q <= lookup_block_i.start_pc;
+      last_summary_q <= line0.summary;
+      last_end_q <= check_end;
+    end
+  end
+
+  sq_uopc_check #(
+      .Cfg(Cfg)
+  ) u_last_check (
+      .start_pc_i(last_pc_q),
+      .next_pc_i (s2_next_pc_i),
+      .pred_i    (s2_pred_i),
+      .summary_i (last_summary_q),
+      .end_o     (last_check_end),
+      .taken_o   (last_check_taken),
+      .mismatch_o(last_check_mismatch),
+      .target_o  (last_check_target)
+  );
+
+  assign last_valid_o = last_valid_q;
+  assign last_idx_o   = last_idx_q;
+  assign last_fits_o  = last_check_end <= last_end_q;
+  assign last_cut_o   = last_check_end != last_end_q;
+
+  always_comb begin
+    last_redirect_o = '0;
+    last_redirect_o.valid = last_check_mismatch;
+    last_redirect_o.ftq_idx = last_idx_q;
+    last_redirect_o.taken = last_check_taken;
+    last_redirect_o.end_offset = last_check_end;
+    last_redirect_o.target = last_check_target;
+  end
+
+  // Build mode: after a miss only taken and redirect targets are looked up
+  logic build_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) build_q <= 1'b1;
+    else if (hit_taken_i) build_q <= 1'b0;
+    else if (miss_taken_i) build_q <= 1'b1;
+  end
+
+  assign build_o = build_q;
+
+  // Fields not needed here
+  logic unused_fields;
+  assign unused_fields = ^{
+      rd_pc_i[VaddrBits-1:SetTop],
+      rd_pc_i[PacketBits-1:0],
+      buf_pc[VaddrBits-1:IcTop],
+      buf_pc[0],
+      line0.tag,
+      line0.second,
+      line1.tag,
+      line1.second,
+      line1.has_second,
+      line1.end_offset,
+      line1.summary,
+      line1.trail_valid,
+      line1.trail_half
+  };
+
+  // Assertions
+  a_port_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req_i |-> (way_write == '0))
+  else $error("sq_uopc: fill write in a lookup cycle");
+
+  a_hit_after_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hit_o |-> read_q)
+  else $error("sq_uopc: hit without a read");
+
+  a_hit_packed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hit_o |-> (hit_lanes_o & (hit_lanes_o + 1'b1)) == '0)
+  else $error("sq_uopc: hit lanes are not packed");
+
+  a_hit_not_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hit_o |-> hit_lanes_o[0])
+  else $error("sq_uopc: hit without a micro-op");
+
+  a_outcome_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(hit_taken_i && miss_taken_i))
+  else $error("sq_uopc: block leaves F1 both as a hit and as a miss");
+
+  a_hit_taken_is_hit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hit_taken_i |-> hit_o)
+  else $error("sq_uopc: hit taken without a hit");
+
+  a_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {hit_o, build_q, open_valid_q, fill_go, fence_pending_q}
+  ))
+  else $error("sq_uopc: unknown control state");
+
+endmodule

@@ -1,0 +1,264 @@
+// Micro-op cache fill: build records and the one-line fill buffer.
+// A block that leaves F2 for the build leaves a record with everything its lines need except the
+// micro-ops. Its rows come out of F4 in order, one line each, and the first row of a block is
+// recognised by the offset of its first micro-op. A row goes into the fill buffer when the buffer
+// is free or written in the same cycle, else the block's fill is dropped. Records and the buffer
+// are cancelled by fence.i and by an eviction of the cache line their bytes came from.
+module sq_uopc_fill
+  import sq_pkg::*;
+#(
+    parameter sq_cfg_t Cfg = SqLargeCfg,
+    localparam int unsigned DecodeWidth = Cfg.DecodeWidth,
+    localparam int unsigned UopBits = $bits(sq_uop_t) - FtqIdxBits,
+    localparam int unsigned IcWayBits = $clog2(Cfg.IcacheWays),
+    localparam int unsigned IcSetBits = $clog2(
+        Cfg.IcacheBytes / (Cfg.IcacheWays * Cfg.IcacheLineBytes)
+    )
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Blocks leaving F2 for the build
+    input logic                           blk_valid_i,
+    input sq_ftq_idx_t                    blk_idx_i,
+    input sq_vaddr_t                      blk_pc_i,
+    input sq_ppn_t                        blk_ppn_i,
+    input logic           [IcWayBits-1:0] blk_way_i,
+    input logic                           blk_pend_i,
+    input sq_pd_summary_t                 blk_summary_i,
+    input sq_hw_t                         blk_end_i,
+    input logic                           blk_trail_valid_i,
+    input logic           [         15:0] blk_trail_half_i,
+    input logic                           blk_has_second_i,
+
+    // Rows leaving F4
+    input logic                      row_valid_i,
+    input logic    [DecodeWidth-1:0] row_lanes_i,
+    input sq_uop_t [DecodeWidth-1:0] row_uop_i,
+
+    // Redirect, FTQ order and cancels
+    input sq_redirect_t redirect_i,
+    input sq_ftq_idx_t ftq_head_i,
+    input logic cancel_all_i,
+    input logic evict_valid_i,
+    input logic [IcSetBits-1:0] evict_set_i,
+    input logic [IcWayBits-1:0] evict_way_i,
+
+    // Fill buffer
+    output logic buf_valid_o,
+    output logic buf_second_o,
+    output logic buf_has_second_o,
+    output sq_vaddr_t buf_pc_o,
+    output sq_ppn_t buf_ppn_o,
+    output logic [IcWayBits-1:0] buf_way_o,
+    output logic buf_pend_o,
+    output sq_pd_summary_t buf_summary_o,
+    output sq_hw_t buf_end_o,
+    output logic buf_trail_valid_o,
+    output logic [15:0] buf_trail_half_o,
+    output logic [DecodeWidth-1:0] buf_lanes_o,
+    output logic [DecodeWidth-1:0][UopBits-1:0] buf_uop_o,
+    input logic buf_written_i
+);
+
+  localparam int unsigned PacketBits = $clog2(Cfg.FetchBytes);
+  localparam int unsigned LineOffsetBits = $clog2(Cfg.IcacheLineBytes);
+  localparam int unsigned Records = 2;
+
+  typedef struct packed {
+    sq_ftq_idx_t idx;
+    sq_vaddr_t pc;
+    sq_ppn_t ppn;
+    logic [IcWayBits-1:0] way;
+    logic pend;
+    sq_pd_summary_t summary;
+    sq_hw_t end_offset;
+    logic trail_valid;
+    logic [15:0] trail_half;
+    logic has_second;
+  } record_t;
+
+  logic [IcSetBits+IcWayBits-1:0] evict_place;
+
+  assign evict_place = {evict_set_i, evict_way_i};
+
+  // Records
+  logic [Records-1:0] rec_valid_q;
+  record_t [Records-1:0] rec_q;
+  logic first_done_q;
+  logic [Records-1:0] rec_live;
+
+  // A back-end redirect that names a block cuts its rows, and any other squash removes them
+  always_comb begin
+    for (int r = 0; r < Records; r++) begin
+      rec_live[r] = rec_valid_q[r] && !cancel_all_i &&
+          !(evict_valid_i && evict_place == {rec_q[r].pc[LineOffsetBits+:IcSetBits], rec_q[r].way}) &&
+          !sq_squashes_block(redirect_i, rec_q[r].idx, ftq_head_i, Cfg.FtqEntries) && !(
+          redirect_i.valid && redirect_i.src == SqSrcBackend && redirect_i.ftq_idx == rec_q[r].idx);
+    end
+  end
+
+  // Row of the oldest record
+  record_t head;
+  logic head_live;
+  logic row_match;
+  logic row_first;
+  logic head_stale;
+  sq_offset_t first_offset;
+
+  assign head = rec_q[0];
+  assign head_live = rec_live[0];
+  assign first_offset = head.pend ? sq_offset_t'(-1) : sq_offset_t'(head.pc[PacketBits-1:1]);
+  assign row_match = row_valid_i && head_live && (row_uop_i[0].ftq_idx == head.idx);
+  assign row_first = row_uop_i[0].offset == first_offset;
+  assign head_stale = row_valid_i && head_live && !row_match && (sq_ftq_age(
+      head.idx, ftq_head_i, Cfg.FtqEntries
+  ) < sq_ftq_age(
+      row_uop_i[0].ftq_idx, ftq_head_i, Cfg.FtqEntries
+  ));
+
+  // Buffer load
+  logic buf_valid_q;
+  logic buf_free;
+  logic load_first;
+  logic load_second;
+  logic pop;
+  logic buf_cancel;
+
+  assign buf_free = !buf_valid_q || buf_written_i;
+  assign load_first = row_match && row_first && !first_done_q && buf_free;
+  assign load_second = row_match && !row_first && first_done_q && buf_free;
+
+  // A record leaves with its last row, with a row it cannot use, or when it goes stale
+  assign pop = head_stale || (row_match && (!head.has_second || first_done_q || !load_first));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_valid_q  <= '0;
+      first_done_q <= 1'b0;
+    end else begin
+      logic [Records-1:0] keep;
+      record_t [Records-1:0] shifted;
+      keep = rec_live;
+      shifted = rec_q;
+      if (pop) keep[0] = 1'b0;
+
+      // Compact, then append
+      if (!keep[0]) begin
+        keep[0] = keep[1];
+        keep[1] = 1'b0;
+        shifted[0] = rec_q[1];
+      end
+      if (blk_valid_i) begin
+        if (!keep[0]) begin
+          keep[0] = 1'b1;
+          shifted[0] = '{
+              idx: blk_idx_i,
+              pc: blk_pc_i,
+              ppn: blk_ppn_i,
+              way: blk_way_i,
+              pend: blk_pend_i,
+              summary: blk_summary_i,
+              end_offset: blk_end_i,
+              trail_valid: blk_trail_valid_i,
+              trail_half: blk_trail_half_i,
+              has_second: blk_has_second_i
+          };
+        end else begin
+          keep[1] = 1'b1;
+          shifted[1] = '{
+              idx: blk_idx_i,
+              pc: blk_pc_i,
+              ppn: blk_ppn_i,
+              way: blk_way_i,
+              pend: blk_pend_i,
+              summary: blk_summary_i,
+              end_offset: blk_end_i,
+              trail_valid: blk_trail_valid_i,
+              trail_half: blk_trail_half_i,
+              has_second: blk_has_second_i
+          };
+        end
+      end
+      rec_valid_q <= keep;
+      rec_q <= shifted;
+
+      if (pop || !head_live) first_done_q <= 1'b0;
+      else if (load_first && head.has_second) first_done_q <= 1'b1;
+    end
+  end
+
+  // Fill buffer
+  logic buf_second_q;
+  record_t buf_rec_q;
+  logic [DecodeWidth-1:0] buf_lanes_q;
+  logic [DecodeWidth-1:0][UopBits-1:0] buf_uop_q;
+
+  assign buf_cancel = cancel_all_i || (evict_valid_i &&
+      (evict_place == {buf_rec_q.pc[LineOffsetBits+:IcSetBits], buf_rec_q.way}));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buf_valid_q <= 1'b0;
+    end else if (load_first || load_second) begin
+      buf_valid_q <= 1'b1;
+    end else if (buf_written_i || buf_cancel) begin
+      buf_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_first || load_second) begin
+      buf_second_q <= load_second;
+      buf_rec_q <= head;
+      buf_lanes_q <= row_lanes_i;
+      for (int lane = 0; lane < DecodeWidth; lane++) begin
+        buf_uop_q[lane] <= UopBits'(row_uop_i[lane]);
+      end
+    end
+  end
+
+  assign buf_valid_o = buf_valid_q && !buf_cancel;
+  assign buf_second_o = buf_second_q;
+  assign buf_has_second_o = buf_rec_q.has_second;
+  assign buf_pc_o = buf_rec_q.pc;
+  assign buf_ppn_o = buf_rec_q.ppn;
+  assign buf_way_o = buf_rec_q.way;
+  assign buf_pend_o = buf_rec_q.pend;
+  assign buf_summary_o = buf_rec_q.summary;
+  assign buf_end_o = buf_rec_q.end_offset;
+  assign buf_trail_valid_o = buf_rec_q.trail_valid;
+  assign buf_trail_half_o = buf_rec_q.trail_half;
+  assign buf_lanes_o = buf_lanes_q;
+  assign buf_uop_o = buf_uop_q;
+
+  // Fields not needed here
+  logic unused_buf_idx;
+  assign unused_buf_idx = ^buf_rec_q.idx;
+
+  // Assertions
+  a_records_packed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_valid_q[1] |-> rec_valid_q[0])
+  else $error("sq_uopc_fill: second record without a first");
+
+  a_record_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      blk_valid_i |-> !(rec_live[0] && rec_live[1] && !pop))
+  else $error("sq_uopc_fill: a third block between F2 and the fill");
+
+  a_written_when_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_written_i |-> buf_valid_o)
+  else $error("sq_uopc_fill: write of an empty fill buffer");
+
+  a_row_packed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      row_valid_i |-> row_lanes_i[0] && ((row_lanes_i & (row_lanes_i + 1'b1)) == '0))
+  else $error("sq_uopc_fill: row lanes are not packed");
+
+  a_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {rec_valid_q, buf_valid_q, first_done_q}
+  ))
+  else $error("sq_uopc_fill: unknown control state");
+
+endmodule
