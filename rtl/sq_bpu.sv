@@ -33,6 +33,7 @@ module sq_bpu
     output sq_ftq_idx_t   s2_idx_o,
     output sq_pred_t      s2_pred_o,
     output sq_pred_meta_t s2_meta_o,
+    output logic          s2_override_o,
 
     // Checkpoint of a block named by a back-end or pre-decode redirect, one cycle later
     input logic          restore_valid_i,
@@ -657,6 +658,7 @@ module sq_bpu
   assign s2_valid_o = s2_valid_q && (!redirect_o.valid || (redirect_o.ftq_idx == s2_idx_q));
   assign s2_idx_o = s2_idx_q;
   assign s2_pred_o = s2_pred_q;
+  assign s2_override_o = override_valid;
   assign s2_meta_o = s2_meta_q;
   assign ubtb_train = s2_valid_o && s2_mismatch_q;
 

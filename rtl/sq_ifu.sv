@@ -133,6 +133,9 @@ module sq_ifu
   logic [4:0] pd_count;
   sq_pd_redirect_t pd_redirect;
   sq_pd_redirect_t pd_redirect_q;
+  sq_pd_redirect_t pd_redirect_arb;
+  logic pd_from_hit_q;
+  logic s2_override;
   logic pd_redirect_killed;
   logic pd_summary_valid;
   sq_ftq_idx_t pd_summary_idx;
@@ -199,7 +202,7 @@ module sq_ifu
       .boot_pc_i          (boot_pc_i),
       .be_redirect_valid_i(redirect_valid_i),
       .be_redirect_i      (redirect_i),
-      .pd_redirect_i      (pd_redirect_q),
+      .pd_redirect_i      (pd_redirect_arb),
       .redirect_o         (redirect_arb),
       .alloc_valid_o      (alloc_valid),
       .alloc_pc_o         (alloc_pc),
@@ -211,6 +214,7 @@ module sq_ifu
       .s2_idx_o           (s2_idx),
       .s2_pred_o          (s2_pred),
       .s2_meta_o          (s2_meta),
+      .s2_override_o      (s2_override),
       .restore_valid_i    (restore_valid),
       .restore_from_s2_i  (restore_from_s2),
       .restore_hist_i     (restore_hist),
@@ -500,9 +504,21 @@ module sq_ifu
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pd_redirect_q <= '0;
+      pd_from_hit_q <= 1'b0;
     end else begin
       pd_redirect_q <= pd_redirect;
       pd_redirect_q.valid <= pd_redirect.valid && !pd_redirect_killed;
+      pd_from_hit_q <= hit_valid && !uopc_keep;
+    end
+  end
+
+  // A micro-op cache hit is checked against S0's prediction, one cycle before its S2 result. When
+  // S2 overrides that block in the cycle the check's redirect would go out, the override wins,
+  // because the hit is then checked again against the final prediction (or fetched again).
+  always_comb begin
+    pd_redirect_arb = pd_redirect_q;
+    if (pd_from_hit_q && s2_override && (s2_idx == pd_redirect_q.ftq_idx)) begin
+      pd_redirect_arb.valid = 1'b0;
     end
   end
 
