@@ -30,8 +30,8 @@ First review
        and fetched again from F0 or F1 otherwise. Micro-ops of a block are released only after its
        S2 result (with the micro-op cache).
      - FTQ unit test (overrides with rewind, about 450 a run); every top-level run checks the
-       stream while overrides occur (REDIR_OVERRIDE). No directed top-level test yet; the
-       micro-op cache path is not built.
+       stream while overrides occur (REDIR_OVERRIDE); ``uop_override``, ``uop_override_small``
+       (overrides of targets served by the micro-op cache); micro-op queue unit test (S2 hold)
    * - R2
      - A 32-bit instruction straddles two packets; the later block misses the micro-op cache or
        follows a pre-decode redirect and decodes the second half as an instruction.
@@ -40,14 +40,15 @@ First review
        following packet base after a block that ran to its packet end, also across a pre-decode
        redirect.
      - top-level ``straddle``, ``straddle_small``, ``straddle_sv39``; pre-decode unit test
-       (pending-half cases, false hit before an edge instruction). The micro-op cache half of the
-       case waits for that unit.
+       (pending-half cases, false hit before an edge instruction); ``uop_edge``,
+       ``uop_edge_small`` (a packet entered at a second half, by a jump and with a half pending)
    * - R3
      - A micro-op line filled under one prediction is hit under another and loses or adds
        micro-ops.
      - high
      - Lines record start and end offsets; a hit delivers up to the current predicted end.
-     - not built yet (micro-op cache)
+     - ``uop_flip``, ``uop_flip_small`` (directions flip on blocks held in the micro-op cache);
+       micro-op cache unit test
    * - R4
      - With the FTQ full, the PC port gives the oldest block as the youngest block's next PC, and
        a taken back edge to it raises no redirect.
@@ -59,13 +60,13 @@ First review
      - high
      - A block takes up to two lines read together, and the queue takes up to twice the decode
        width.
-     - not built yet (micro-op cache); ``loop_rvc`` and ``loop_full`` report delivery from the
-       instruction cache today
+     - delivery on ``loop_rvc``, ``loop_full`` and the three C loop kernels in both builds (the
+       90 % target is missed on most of them: see the known issues)
    * - R6
      - A function called from two sites is overridden on every return.
      - medium
      - The return stack is updated in S0 from the micro-BTB and repaired at an override.
-     - not built yet (return stack); ``twosite`` runs the program today
+     - ``twosite``, ``twosite_small`` (about 20 back-end redirects a run, no override storm)
    * - R7
      - A third CFI in a block is never in the BTB, which sets a floor of mispredictions.
      - high
@@ -83,12 +84,13 @@ First review
      - The flop budget and the 4,096-bit limit of flop arrays are exceeded.
      - medium
      - Rebalanced budget; every flop field of the FTQ is its own array.
-     - ``make synth`` (20.2 Kbit large, 11.6 Kbit small)
+     - ``make synth`` (flop counts in the README)
    * - R10
      - Micro-op cache lookups and fills both need the single port every cycle.
      - medium
-     - Build mode after a miss; a one-line fill buffer.
-     - not built yet (micro-op cache)
+     - Build mode after a miss; a one-line fill buffer, which a waiting lookup lets through.
+     - ``loop_rvc`` (built on the first pass, served from the micro-op cache after); micro-op cache
+       unit test
    * - R11
      - fence.i while old bytes are in the pipeline, or a new miss merges with a refill that
        fence.i discarded.
@@ -96,7 +98,8 @@ First review
      - Nothing is filled or installed from fence.i to the next back-end redirect; a discarded
        MSHR never matches; a clear beats a set.
      - fetch unit test (fence.i with a refill in flight, fence.i on a last beat); top-level
-       ``smc``, ``smc_small``
+       ``smc``, ``smc_small``, ``smc_uop``, ``smc_uop_small`` with the counter
+       ``fence_i_uop_cache``
    * - R12
      - A TLB response that crosses sfence.vma installs old permissions.
      - high
@@ -107,12 +110,13 @@ First review
      - A next-line prefetch crosses into an untranslated page.
      - high
      - Prefetch stays within the page of the ITLB entry.
-     - not built yet (prefetch)
+     - fetch unit test (miss on the last line of a 4 KiB page and of a 2 MiB page, no request)
    * - R14
      - The 4-cycle micro-op cache budget has no slack.
      - note
      - The checkpoint read is addressed from the redirect port; no stage may be added.
-     - redirect penalty measured in every top-level run (instruction-cache path today)
+     - redirect penalty measured in every top-level run, split by micro-op cache and
+       instruction-cache hits (the 4-cycle limit is missed at the maximum: see the known issues)
 
 Corner cases of the requirements
 --------------------------------
@@ -128,7 +132,7 @@ Corner cases of the requirements
        which must count ``straddle_itlb_miss``; ``straddle_nx``, ``straddle_nx_small`` (every
        code page revoked at first), which must also count ``straddle_fault``
    * - fence.i while the modified code is cached
-     - ``smc``, ``smc_small``; the micro-op cache half waits for that unit and its counter
+     - ``smc``, ``smc_small``, ``smc_uop``, ``smc_uop_small``, which must count
        ``fence_i_uop_cache``
    * - a back-end redirect in the same cycle as a pre-decode redirect and a refill
      - ``bigloop``, ``bigloop_small`` (code larger than the cache, more jumps than BTB entries);
@@ -160,8 +164,8 @@ Second review
        instructions, and the FTQ keeps an old pre-decode summary.
      - high
      - Lines store the pre-decode summary; a hit writes it to the FTQ and applies the pre-decode
-       check before release (specification, later work).
-     - not built yet (micro-op cache)
+       check before release.
+     - ``uop_falsehit``, ``uop_falsehit_small``; micro-op cache unit test
    * - S2
      - An ITLB entry filled in machine mode or Bare mode hits a translated fetch, or the reverse.
      - high
@@ -171,15 +175,15 @@ Second review
    * - S3
      - A micro-op line decoded without a pending first half hits when one is pending.
      - high
-     - Lines record the pending state at their start, and a hit requires it to match
-       (specification, later work).
-     - not built yet (micro-op cache)
+     - Lines record the pending state at their start, and a hit requires it to match.
+     - ``uop_edge``, ``uop_edge_small``; micro-op cache unit test
    * - S4
      - A micro-op fill in flight survives fence.i or an I-cache eviction and installs old code.
      - high
      - Invalidations and fence.i also cancel the fill buffer and blocks between the cache read and
-       the fill (specification, later work).
-     - not built yet (micro-op cache)
+       the fill.
+     - ``uop_evict``, ``smc_uop`` and their small rows; the inclusion checker in every
+       top-level run; micro-op cache unit test
    * - S5
      - fence.i at the end of a block whose successor misses can deadlock, because a replay would
        have to name an undelivered instruction; a trap after fence.i never ends the stop.
@@ -192,10 +196,10 @@ Second review
      - An S2 override of the redirect target refetches it and breaks both redirect limits.
      - medium
      - A block that S2 finishes while it sits in the F2 register takes the final prediction there,
-       and an override keeps it instead of fetching it again. The micro-op cache half of the case
-       waits for that unit.
-     - redirect penalty in every top-level run: median 6 and maximum 7 cycles on ``penalty`` and
-       ``penalty_small``
+       and an override keeps it instead of fetching it again. An override of a block that the
+       micro-op cache served keeps its micro-ops when the final end is not past the served end.
+     - redirect penalty in every top-level run; ``uop_override``, ``uop_override_small``. The
+       micro-op cache path still refetches a block whose final end is longer (known issues)
 
 Review of the predictor plan
 ----------------------------

@@ -9,58 +9,93 @@ cycle (four in the small build) to the back end.
 ```
   back-end redirect, commit                 pre-decode redirect (registered)
             |                                            ^
-  +---------v----------------------------+               |
-  | S0  next PC, micro-BTB, arbiter      |               |
-  | S1  BTB and bimodal SRAM, tag compare|               |
-  | S2  final prediction, override       |               |
-  +---------+----------------------------+               |
+  +---------v--------------------------------------+     |
+  | S0  next PC, micro-BTB, return-stack top,      |     |
+  |     history folds, arbiter                     |     |
+  | S1  BTB, bimodal, TAGE, indirect SRAM; compare  |     |
+  | S2  final prediction, override, restore        |     |
+  +---------+--------------------------------------+     |
             | one block per cycle (bypass when empty)    |
   +---------v----------------------------+   commit updates to every predictor
-  | FTQ  48 blocks, metadata in SRAM     |---------------------------------->
+  | FTQ  48 blocks, metadata and history |---------------------------------->
+  |      checkpoints in SRAM             |               |
   +---------+----------------------------+               |
             v                                            |
-  F0 ITLB, tag/data read -> F1 tag compare -> F2 pre-decode -> F3 align, RVC -> F4 decode, fuse
-            |  miss                                                              |
-            v                                                                    v
-       4 MSHRs -- AXI4 read master                                   micro-op queue -> back end
+  F0 ITLB, I-cache and micro-op cache read -> F1 tag compare, micro-op cache hit --+
+            |                                 |                                    |
+            |  miss                           v                                    v
+            v                        F2 pre-decode -> F3 align, RVC -> F4 decode -> micro-op queue
+       4 MSHRs, next-line prefetch                                    (fill)    -> back end
+       AXI4 read master
 ```
 
 ## Features
 
 - Micro-BTB of 32 entries predicting one block per cycle with no bubble, backed by a 4K-entry,
-  4-way main BTB and a bimodal predictor with split prediction and hysteresis arrays, all large
-  arrays in single-port SRAM banked by four, with commit-order update queues.
-- Fetch target queue of 48 blocks with an empty-queue bypass, a PC read port, and one predictor
-  update per committed block.
+  4-way main BTB, a bimodal base and a six-table TAGE (histories of 8 to 640 bits, four tables up to
+  128 bits in the small build), all in single-port SRAM banked by four, with commit-order update
+  queues that issue to every bank that prediction does not read.
+- Speculative global history in a circular buffer with folded index and tag histories per table,
+  restored from per-block checkpoints of pointer and folds, never from full copies.
+- A 32-entry return stack (16 small) updated in S0 and repaired from a top-pointer and top-entry
+  checkpoint, and an indirect-target predictor of three tagged tables sharing the TAGE folds.
+- Fetch target queue of 48 blocks with an empty-queue bypass, a PC read port, metadata and
+  checkpoints in SRAM, and one predictor update per committed block.
 - 32-entry ITLB (4 KiB to 512 GiB pages, ASID, global, execute, user and PMP attributes, tagged by
   translation context), stale-response handling across sfence.vma and context changes.
-- 64 KiB 4-way VIPT instruction cache with four MSHRs and a 256-bit AXI4 read master; fence.i
-  handling that drops refills in flight.
+- 64 KiB 4-way VIPT instruction cache with four MSHRs, next-line prefetch inside the page, and a
+  256-bit AXI4 read master; fence.i handling that drops refills in flight.
+- A 2K-micro-op cache (512 small) read beside the ITLB, inclusive of the instruction cache by
+  location, checked by the pre-decode rules from a stored summary, filled from the decoder.
 - Pre-decode with 32-bit instructions that straddle packets and pages, target adders, early
-  redirects for unpredicted jumps, false BTB hits, wrong targets and three-branch blocks.
+  redirects for unpredicted jumps, false BTB hits, wrong targets, three-branch blocks and history
+  or return-stack corrections.
 - RV64GC decode with RVC expansion and lui/addi and auipc/jalr fusion; a micro-op queue with a head
-  register on the port.
-- A register block with predictor enables and performance counters (`sw/sq_ifu_regs.h`).
+  register on the port that holds each block until its S2 result.
+- A register block with predictor, micro-op cache and prefetch enables and performance counters
+  (`sw/sq_ifu_regs.h`).
 - Two builds: `sq_ifu_large` (32-byte fetch, 8 micro-ops) and `sq_ifu_small` (16-byte fetch, 4).
-
-TAGE, the return stack, the micro-op cache, the indirect predictor and prefetch are specified but
-not built yet; see `doc/known_issues.rst`.
 
 ## Measured results
 
+Figures come from the `MEASURE` lines of `make test` and from `make synth`. Misses are explained in
+`doc/known_issues.rst`.
+
 | figure | large | small | limit | measured by |
 |---|---|---|---|---|
-| flops outside SRAM macros | 20.2 Kbit | 11.6 Kbit | 48 / 24 Kbit | `make synth` |
-| setup slack at 2.5 ns, slow corner (synthesis estimate) | +62 ps | +5 ps | 0 | `make synth` |
-| blocks predicted per cycle on a micro-BTB loop; bubbles of an S2 override | 1; 2 | 1; 2 | 1 block per cycle | `make test` (BPU unit test) |
-| redirect penalty, instruction-cache hit, `penalty` rows (median, maximum) | 6, 6 cycles | 6, 7 cycles | 8 | `make test` |
-| delivery from the instruction cache, `loop_rvc` / `loop_full` | 98.4 / 48.4 % | 98.4 / 48.4 % | 90 % from the micro-op cache | `make test` |
-| conditional MPKI, `sort`: design, reference, gshare | 39.3, 37.8, 43.3 | 38.8, 37.8, 41.7 | within 5 %, at most 0.7 x gshare | `make test` |
-| conditional MPKI, `databranch` | 81.9, 79.2, 60.0 | 81.7, 79.2, 62.8 | as above | `make test` |
-| conditional MPKI, `recurse` | 48.5, 43.6, 2.8 | 49.8, 43.6, 2.8 | as above | `make test` |
+| flops outside SRAM macros | 28.1 Kbit (28,792 bits) | 16.7 Kbit (17,058 bits) | 48 / 24 Kbit | `make synth` |
+| setup slack at 2.5 ns, slow corner (synthesis estimate) | +67 ps | +41 ps | 0 | `make synth` |
+| redirect penalty on a micro-op cache hit, `penalty` rows (min, median, max) | 4, 4, 9 | 4, 4, 9 | 4 | `make test` |
+| redirect penalty on an instruction-cache hit, `penalty` rows | 4, 4, 9 | 4, 4, 7 | 8 | `make test` |
+| delivery over 10,000 cycles: `loop_rvc`, `loop_full` | 100.0, 67.5 % | 100.0, 67.9 % | 90 % | `make test` |
+| delivery: `loop_saxpy`, `loop_crc`, `loop_matmul` (C, -O2) | 81.4, 58.2, 75.3 % | 93.4, 51.4, 74.9 % | 90 % | `make test` |
+| demand misses per 1,000 instructions, `bigloop`, prefetch on / off | 111.5 / 252.2 | 77.0 / 271.1 | none | `make test` |
+| bimodal update drops, `bankloop` rows | 0 of 42,009 | 0 of 48,009 | 0 | `make test` |
 
-The accuracy limits are not met yet, and the micro-op cache figures cannot be measured until it
-exists; the known-issues list gives the reasons.
+Conditional mispredicts per 1,000 instructions (`make test`). The limits are at most 5 % above the
+reference model and at most 0.7 times the gshare of equal storage; the known-issues list names the
+programs that miss them. Programs whose branches follow random data are reported but do not carry
+the gshare ratio.
+
+| program | large: design, reference, gshare | small: design, reference, gshare | carries the gshare ratio |
+|---|---|---|---|
+| `sort` | 35.62, 34.04, 49.38 | 35.42, 33.94, 47.55 | yes |
+| `interp` | 0.04, 0.03, 0.12 | 0.04, 0.03, 0.11 | yes |
+| `recurse` | 2.23, 2.42, 2.99 | 2.36, 1.96, 2.93 | yes |
+| `databranch` | 49.82, 46.29, 58.33 | 59.48, 56.88, 63.26 | no (random data) |
+| `twosite` | 0.13, 0.07, 0.40 | 0.11, 0.07, 0.38 | yes |
+| `threebr` | 2.17, 0.80, 0.97 | 1.88, 13.22, 0.97 | yes |
+| `bytecode` | 0.30, 0.21, 4.01 | 0.30, 1.66, 5.44 | yes |
+| `treewalk` | 5.97, 5.76, 29.61 | 24.37, 18.85, 39.39 | yes |
+| `deeprec` | 40.76, 40.17, 49.92 | 41.48, 40.31, 47.69 | no (random data) |
+| `dispatch` | 0.04, 0.04, 2.41 | 0.04, 0.04, 2.41 | yes |
+| `bigloop` | 82.81, 82.71, 82.60 | 82.74, 82.71, 82.89 | no (random data) |
+| `bankloop` | 4.59, 0.27, 0.22 | 4.47, 8.69, 0.22 | yes |
+
+Return and indirect-jump target mispredicts per 1,000 instructions, design and reference model
+(`make test`): `recurse` returns 1.18 and 0.63 large, 1.04 and 0.63 small; `deeprec` returns 4.38
+and 3.79 large, 7.48 and 7.19 small; `dispatch` indirect jumps 8.43 and 8.43 large, 10.84 and
+15.58 small; `interp` indirect jumps 38.1 and 38.2 in both builds.
 
 ## Building and testing
 
@@ -82,8 +117,8 @@ under the team simulator. They hold at least one row of every program and of bot
 run fails when a program of the list has none. A row's `+cover=` knob names the corner cases of the
 requirements that the row must reach, and every run prints its corner-case counters on a
 `MEASURE corner cases` line. `make mutants` applies each deliberate one-line fault of
-`dv/mutants/table.tsv` to a copy of the tree and runs the test named for it; all 22 rows drawn so
-far are caught. The team's tools and their versions are described in `tools/README.rst`.
+`dv/mutants/table.tsv` to a copy of the tree and runs the test named for it; 29 of its 30 rows are
+caught, and M033 is waived with its reason in the table. The team's tools and their versions are described in `tools/README.rst`.
 
 ## Layout
 
