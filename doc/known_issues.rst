@@ -48,8 +48,10 @@ The figures are those of the README's tables, measured by ``make test`` unless n
   and ``bankloop`` (16.9). On ``interp``, ``twosite``, ``bytecode`` and ``dispatch`` both figures
   are below 0.5 per 1,000 instructions, where a few dozen mispredicts decide the ratio. The
   reference model updates at once on the committed stream, while the design updates at commit
-  through queues that drop updates when full (``treewalk`` drops 873 of 108,315 block updates). This
-  was the first attempt at the target.
+  through queues that drop updates when full (``treewalk`` drops 873 of 108,315 block updates). Two
+  rounds were measured, with the predictors first integrated and again after aged updates were
+  made to hold S0 and the FTQ metadata banks were changed (``sort`` 35.9 and then 35.6, ``recurse``
+  2.18 and then 2.23, large). The figures above are the second round's.
 - At most 0.7 times the gshare of equal storage is met on ``interp``, ``twosite``, ``bytecode``,
   ``treewalk`` and ``dispatch``, and missed on ``sort`` (0.72 and 0.74), ``recurse`` (0.75 and
   0.81), ``threebr`` (2.24 and 1.95) and ``bankloop`` (20.9 and 20.3). On ``threebr_small`` the
