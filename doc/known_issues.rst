@@ -60,6 +60,9 @@ The figures are those of the README's tables, measured by ``make test`` unless n
   the provider with a clear useful bit) keeps overwriting one with the other. ``bankloop``
   alternates every branch, which a short history predicts, and the design still mispredicts about
   one branch in eleven; the cause has not been found.
+- ``.ci/run`` takes about 15 minutes on this machine (919 s), against the ten minutes that CI aims
+  at. The top-level list runs in full under Verilator and only its tagged subset under the team
+  simulator; the unit-test builds and the 30 mutant rows take most of the rest.
 - The plan's flop line for history buffer, folds, return stack and checkpoint copies is 1.5 Kbit
   in the small build; the design uses 1,537 bits plus 49 for S2's return-stack action. The build's
   total stays under its 24 Kbit limit.
