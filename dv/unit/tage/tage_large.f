@@ -1,5 +1,4 @@
 -F ../pred_arrays/common.f
 ../../../rtl/sq_tage_table.sv
 ../../../rtl/sq_tage.sv
-tage_lint_large.sv
 tb_tage.sv
