@@ -305,7 +305,8 @@ write allocate) and ``prot`` is 0b100 (instruction, secure, unprivileged). IDs 0
 either a demand miss or a next-line prefetch, and both look the same on the bus. A prefetch never
 takes the last free ID, so a demand miss always finds one while fewer than three reads are
 outstanding. Responses with
-different IDs may come in any order. ``axi_r_ready_o`` may be low when the data array is busy. A
+different IDs may come in any order. ``axi_r_ready_o`` may be low when the data array is busy, and
+it is low in the cycle after a back-end redirect, when the redirect target is read. A
 response other than OKAY on any beat installs nothing, and a fetch that waits on that line gets an
 instruction access fault.
 

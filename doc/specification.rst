@@ -429,8 +429,19 @@ The instruction cache is virtually indexed and physically tagged, with 16 KiB pe
 so index bits 13 and 12 come from the virtual address. Valid bits are flops, tags and data are SRAM.
 The data array has one macro per way and half-line bank, one fetch packet wide. Four MSHRs track
 misses, each with its own AXI ID. A second miss to a line in an MSHR waits on it. Refill beats are
-written into the data array as they arrive, into a pseudo-random victim way, and the line becomes
-valid after its last beat. A refill write blocks a fetch read of the same macro for one cycle.
+written into the data array as they arrive, and the line becomes valid after its last beat. The
+victim is the lowest invalid way of the set, else a pseudo-random way, never one that another
+refill of the set will write. The first beat also writes the tag. A refill write takes its macro for
+the cycle, so a fetch read of the same data macro, or of any bank of a way whose tag is written, is
+blocked and issued again in the next cycle.
+
+No beat is taken in cycle 1 after a back-end redirect, the cycle in which the redirect target is
+read (see Redirects), so the target's read is never blocked. ``axi_r_ready_o`` is low in that cycle,
+driven from a flop that the redirect sets rather than from the fetch handshake, which settles too
+late. A beat that arrives then waits one cycle. For example, when the first beat of a refill into
+way 0 arrives in cycle 1 and the target hits in way 0, the beat waits until cycle 2 and the target
+still reaches F2 in cycle 3. Were it written in cycle 1, the target would be read again in cycle 2,
+where it could meet the next beat as well.
 
 Next-line prefetch
 ~~~~~~~~~~~~~~~~~~

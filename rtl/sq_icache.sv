@@ -3,10 +3,12 @@
 // holding it, and the lookup in the next cycle compares the tags with the physical page of the
 // block. Refill beats go straight into the data macros and the tag is written with the first beat.
 // A write wins its macro for the cycle, so a read that met it reports the way as unknown and is
-// issued again. A demand miss on line L, or the first demand hit on a line that a prefetch filled,
-// makes L+1 the prefetch candidate when it lies in the same page. The candidate's tags are probed in
-// a cycle in which fetch leaves the tag array alone, and it takes a free MSHR only when the line is
-// neither present nor requested and another MSHR stays free for demand misses.
+// issued again. No beat is taken in the cycle after a back-end redirect, when the redirect target
+// is read, so that its read always finds the macros free. A demand miss on line L, or the first
+// demand hit on a line that a prefetch filled, makes L+1 the prefetch candidate when it lies in the
+// same page. The candidate's tags are probed in a cycle in which fetch leaves the tag array alone,
+// and it takes a free MSHR only when the line is neither present nor requested and another MSHR
+// stays free for demand misses.
 module sq_icache
   import sq_pkg::*;
 #(
@@ -178,6 +180,7 @@ module sq_icache
       .merge_i         (miss_i && match),
       .discard_i       (fence_i_i),
       .hold_i          (refill_hold_i),
+      .redirect_i      (backend_redirect_i),
       .beat_valid_o    (beat_valid),
       .beat_write_o    (beat_write),
       .beat_index_o    (beat_index),
@@ -512,6 +515,11 @@ module sq_icache
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       prefetch_alloc |-> prefetch_enable_i && !fence_pending_q && !fence_i_i)
   else $error("%m: prefetch allocated while disabled or after fence.i");
+
+  a_redirect_read_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      backend_redirect_i ##1 rd_req_i |=> blocked_q == '0)
+  else $error("%m: refill write met the read after a back-end redirect");
 
   a_valid_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(

@@ -53,6 +53,9 @@ module sq_icache_mshr
     // Refill beats wait while F1 holds a packet that F2 cannot take yet
     input logic hold_i,
 
+    // Back-end redirect; beats wait in the next cycle, when the redirect target is read
+    input logic redirect_i,
+
     // Refill beats
     output logic                       beat_valid_o,
     output logic                       beat_write_o,
@@ -212,7 +215,9 @@ module sq_icache_mshr
       prefetch_q <= '0;
       for (int m = 0; m < Mshrs; m++) beat_q[m] <= '0;
     end else begin
-      run_q <= 1'b1;
+      // The hold after a redirect comes from this flop, not from the fetch accept, which settles
+      // too late in the cycle for axi_r_ready_o
+      run_q <= !redirect_i;
 
       if (axi_ar_valid_o && axi_ar_ready_i) sent_q[ar_id] <= 1'b1;
 
@@ -299,6 +304,10 @@ module sq_icache_mshr
       else $error("%m: two live MSHRs hold one line");
     end
   end
+
+  a_redirect_no_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) redirect_i |=> !axi_r_ready_o)
+  else $error("%m: R beat taken in the cycle after a back-end redirect");
 
   a_valid_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(

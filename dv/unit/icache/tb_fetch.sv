@@ -299,6 +299,7 @@ module tb;
   logic fence_on_last_beat = 1'b0;
   logic [55:0] slow_line = '1;
   int slow_lat = 0;
+  logic r_hold = 1'b0;
 
   // Requests from the directed sequences, taken by the environment at the next cycle
   logic req_fence = 1'b0;
@@ -377,6 +378,11 @@ module tb;
   int n_f2_stall = 0;
   int max_bursts = 0;
   int n_accepted = 0;
+  int n_beat_waits = 0;
+  longint backend_redirect_cycle = -2;
+  longint delivery_cycle = -1;
+  sq_vaddr_t delivery_pc;
+  longint beat_wait_cycle = -1;
 
   function automatic int age_of(input sq_ftq_idx_t idx, input sq_ftq_idx_t h);
     return (int'(idx) - int'(h) + FtqEntries) % FtqEntries;
@@ -614,7 +620,7 @@ module tb;
 
     // AXI
     axi_ar_ready = chance(ar_ready_prob);
-    if (!r_driving && chance(r_prob)) begin
+    if (!r_driving && !r_hold && chance(r_prob)) begin
       for (int i = 0; i < bursts.size(); i++) if (bursts[i].ready <= cycle) eligible.push_back(i);
       if (eligible.size() > 0) begin
         r_id = eligible[rnd(eligible.size())];
@@ -656,6 +662,8 @@ module tb;
     b = expected.pop_front();
     n_delivered++;
     last_progress = cycle;
+    delivery_cycle = cycle;
+    delivery_pc = b.start_pc;
     if (f2_block !== b) fail($sformatf("F2 block %p, expected %p", f2_block, b));
     if (boot_pending && (b.ftq_idx != 0 || b.start_pc != BootPc))
       fail("first block after reset is not the boot block");
@@ -716,6 +724,7 @@ module tb;
     // Redirect
     if (redirect.valid) begin
       n_redirect[redirect.src]++;
+      if (redirect.src == SqSrcBackend) backend_redirect_cycle = cycle;
       for (int i = expected.size() - 1; i >= 0; i--) begin
         if (kills(redirect, expected[i].ftq_idx, head_driven)) begin
           if (i == 0) n_f1_kill++;
@@ -796,7 +805,12 @@ module tb;
       if (bursts.size() > max_bursts) max_bursts = bursts.size();
     end
 
-    // AXI data
+    // AXI data; the cycle after a back-end redirect reads the target and takes no beat
+    if (r_driving && cycle == backend_redirect_cycle + 1) begin
+      if (axi_r_ready) fail("R beat taken in the cycle after a back-end redirect");
+      n_beat_waits++;
+      beat_wait_cycle = cycle;
+    end
     if (r_driving && axi_r_ready) begin
       burst_t b;
       b = bursts[r_id];
@@ -1248,6 +1262,78 @@ module tb;
     r_prob = 80;
   endtask
 
+  // A refill beat offered in the cycle after a back-end redirect, which would write the macro that
+  // the target reads (the tag write of a first beat, or a data write into the target's bank), waits
+  // for one cycle. The target hits and goes to F2 in cycle 2 after the redirect, and the refill
+  // still installs its line. The line is a demand miss on the last line of a page, so that no
+  // prefetch runs beside it, or the prefetch after a demand miss.
+  task automatic meet_refill(input string what, input sq_vaddr_t target, input logic prefetch,
+                             input sq_vaddr_t miss_pc, input int beat);
+    logic [55:0] line;
+    int first;
+    int t;
+    quiet();
+    set_context(SqPrivM, SqSatpBare, 16'd1, 1'b0, 1'b1, 1'b1);
+    f2_ready_prob = 100;
+    r_prob = 100;
+    axi_lat_min = 4;
+    axi_lat_max = 12;
+    line = prefetch ? 56'(miss_pc & ~48'h3f) + 56'h40 : 56'(miss_pc & ~48'h3f);
+    flush_cache();
+
+    // After the flush both lines take way 0, the lowest invalid way, of their own sets
+    fetch_once(target);
+    wait_bursts();
+    slow_line = line;
+    slow_lat  = 40;
+    if (prefetch) fetch_once(miss_pc);
+    else once_pcs.push_back(miss_pc);
+    for (t = 0; t < 200; t++) begin
+      if (ar_count(line) != 0) break;
+      wait_cycles(1);
+    end
+    if (ar_count(line) == 0) fail($sformatf("%s: line %h not requested", what, line));
+    r_hold = 1'b1;
+    wait_cycles(slow_lat + 2);
+
+    // Beat 0 is offered at step 2 - beat, the redirect at step 1 and the target at step 2
+    first = 2 - beat;
+    for (int step = (first < 1) ? first : 1; step <= 2; step++) begin
+      if (step == first) r_hold = 1'b0;
+      if (step == 1) req_redirect = SqSrcBackend;
+      if (step == 2) once_pcs.push_back(target);
+      wait_cycles(1);
+    end
+    wait_idle();
+    if (beat_wait_cycle != backend_redirect_cycle + 1)
+      fail($sformatf("%s: no beat offered in the target read cycle", what));
+    if (delivery_pc != target || delivery_cycle != backend_redirect_cycle + 2) begin
+      fail($sformatf(
+           "%s: target %h went to F2 in cycle %0d after the redirect, expected 2",
+           what,
+           target,
+           delivery_cycle - backend_redirect_cycle
+           ));
+    end
+
+    // The refill that waited installs its line
+    slow_line = '1;
+    wait_bursts();
+    fetch_once(sq_vaddr_t'(line) + 48'h24);
+    if (ar_count(line) != 1) fail($sformatf("%s: line %h requested again", what, line));
+    f2_ready_prob = 75;
+    axi_lat_min = 2;
+    axi_lat_max = 25;
+    r_prob = 80;
+  endtask
+
+  task automatic test_redirect_meets_refill();
+    meet_refill("demand refill, tag write", 48'h40_2e24, 1'b0, 48'h40_2fc4, 0);
+    meet_refill("demand refill, data write", 48'h40_2e24, 1'b0, 48'h40_2fc4, Beats - 1);
+    meet_refill("prefetch, tag write", 48'h40_2e24, 1'b1, 48'h40_2a04, 0);
+    meet_refill("prefetch, data write", 48'h40_2e24, 1'b1, 48'h40_2a04, Beats - 1);
+  endtask
+
   initial begin
     int cycles;
     int seed;
@@ -1271,6 +1357,7 @@ module tb;
     test_bus_error();
     test_stale();
     test_prefetch();
+    test_redirect_meets_refill();
     for (int i = 0; i < 4; i++) test_reset();
     random_phase(cycles, 0);
 
@@ -1302,12 +1389,13 @@ module tb;
              n_icache_miss, n_itlb_miss, n_tlb_req, n_stale);
     $display("fence.i %0d (on a last beat %0d), resets %0d, F2 stall cycles %0d", n_fence,
              n_fence_last_beat, n_reset, n_f2_stall);
+    $display("R beats waiting in the cycle after a back-end redirect %0d", n_beat_waits);
 
     if (n_tlb_req > n_itlb_miss + n_stale) fail("more walks than ITLB misses and stale walks");
     if (n_data < 1000 || n_page_fault < 20 || n_access_fault < 20 || n_bus_fault < 5 ||
         n_noncanonical < 5 || n_f1_kill < 20 || n_stale < 3 || n_interleave < 10 ||
         n_out_of_order < 10 || max_bursts < 3 || n_fence_last_beat < 4 || n_reset < 6 ||
-        n_f2_stall < 100)
+        n_f2_stall < 100 || n_beat_waits < 20)
       fail("coverage goal missed");
     if (errors == 0) $display("PASS");
     else $error("FAIL: %0d errors", errors);
