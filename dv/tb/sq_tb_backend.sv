@@ -35,6 +35,7 @@ module sq_tb_backend
 
   localparam int unsigned Indices = 1 << FtqIdxBits;
   localparam u64_t PacketMask = u64_t'(FetchBytes - 1);
+  localparam int WrongPathBlocks = 8;
 
   typedef struct {
     sq_uop_t uop;
@@ -129,6 +130,7 @@ module sq_tb_backend
   longint unsigned penalties_refill;
   bit penalty_armed;
   bit penalty_clean;
+  bit wrong_path_bases[u64_t];
   longint unsigned penalty_start;
   time penalty_since;
   longint unsigned delivery_start;
@@ -190,6 +192,7 @@ module sq_tb_backend
     ended = 0;
     done = 0;
     penalty_armed = 0;
+    wrong_path_bases.delete();
     delivery_started = 0;
     delivery_count = 0;
     uop_transfers = 0;
@@ -346,6 +349,20 @@ module sq_tb_backend
       penalty_start = cycle;
       penalty_since = sq_tb_uopc_pkg::now();
     end
+    note_wrong_path(k);
+  endfunction
+
+  // Packet bases that the first blocks after the redirected one were looked up at shortly before:
+  // the wrong path entered them at their base. The age limit keeps out indices that were last
+  // used by blocks already committed.
+  function automatic void note_wrong_path(int k);
+    wrong_path_bases.delete();
+    foreach (sq_tb_uopc_pkg::recent_lookups[i]) begin
+      automatic int idx = int'(sq_tb_uopc_pkg::recent_lookups[i].ftq_idx);
+      if (idx < FtqEntries && age(idx) > age(k) && age(idx) <= age(k) + WrongPathBlocks) begin
+        wrong_path_bases[sq_tb_uopc_pkg::recent_lookups[i].start_pc] = 1'b1;
+      end
+    end
   endfunction
 
   function automatic bit fields_match(sq_uop_t uop, sq_tb_expect_t e);
@@ -472,6 +489,14 @@ module sq_tb_backend
     end
     if (delivery_started && arrival_cycle < delivery_start + knobs.delivery_cycles)
       delivery_count++;
+
+    // The correct path's first micro-op in such a packet is its edge instruction
+    if (wrong_path_bases.exists(pc_start[record.idx])) begin
+      if (record.offset == -1) begin
+        sq_tb_cover_pkg::sq_tb_cover_hit(sq_tb_cover_pkg::CoverEdgeAfterWrongPath);
+      end
+      wrong_path_bases.delete(pc_start[record.idx]);
+    end
   endfunction
 
   // Check one delivered micro-op against the trace

@@ -45,7 +45,12 @@ bind sq_uopc sq_tb_cover_uopc #(
     .lookup_ppn_i  (lookup_ppn_i),
     .fence_i_i     (fence_i_i),
     .evict_valid_i (evict_valid_i),
-    .evict_set_i   (evict_set_i)
+    .evict_set_i   (evict_set_i),
+    .evict_way_i   (evict_way_i),
+    .fill_waiting_i(fill_waiting_o),
+    .blk_valid_i   (blk_valid_i),
+    .blk_pc_i      (blk_pc_i),
+    .blk_way_i     (blk_way_i)
 );
 
 bind sq_ras sq_tb_cover_ras #(

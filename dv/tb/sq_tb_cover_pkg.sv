@@ -2,8 +2,8 @@
 package sq_tb_cover_pkg;
   import sq_tb_pkg::*;
 
-  // CoverFenceIUopCache is watched only when the design holds the micro-op cache, whose monitor
-  // binds to it. A test that names a point that nothing watches fails.
+  // CoverFenceIUopCache and the fill-buffer points are watched only when the design holds the
+  // micro-op cache, whose monitor binds to it. A test that names a point that nothing watches fails.
   typedef enum int unsigned {
     CoverStraddleItlbMiss,
     CoverStraddleFault,
@@ -11,6 +11,9 @@ package sq_tb_cover_pkg;
     CoverRedirectsMeetRefill,
     CoverRasOverflowMispredict,
     CoverUpdateMeetsRead,
+    CoverFillWaitFenceI,
+    CoverFillWaitEvict,
+    CoverEdgeAfterWrongPath,
     CoverCases
   } sq_tb_cover_e;
 
@@ -33,6 +36,9 @@ package sq_tb_cover_pkg;
       CoverRedirectsMeetRefill: return "redirects_meet_refill";
       CoverRasOverflowMispredict: return "ras_overflow_mispredict";
       CoverUpdateMeetsRead: return "update_meets_read";
+      CoverFillWaitFenceI: return "fill_wait_fence_i";
+      CoverFillWaitEvict: return "fill_wait_evict";
+      CoverEdgeAfterWrongPath: return "edge_after_wrong_path";
       default: return "unknown";
     endcase
   endfunction

@@ -20,12 +20,21 @@ package sq_tb_uopc_pkg;
   } lookup_t;
   lookup_t block_lookup[u64_t];
 
+  // Lookups of blocks that start at a packet base, over the last RecentWindow
+  typedef struct {
+    int unsigned ftq_idx;
+    u64_t start_pc;
+    time stamp;
+  } recent_t;
+  recent_t recent_lookups[$];
+
   // Last instruction-cache lookup miss, by virtual line and by I-cache set and physical line
   time icache_miss_vline[u64_t];
   time icache_miss_line[u64_t];
 
   localparam int unsigned LineShift = 6;
   localparam time ContinuationWindow = 160;
+  localparam time RecentWindow = 640;
 
   // Every stamp comes from this scope, so that they share one time unit
   function automatic time now();
@@ -44,6 +53,7 @@ package sq_tb_uopc_pkg;
     held_set.delete();
     held_stored.delete();
     block_lookup.delete();
+    recent_lookups.delete();
     icache_miss_vline.delete();
     icache_miss_line.delete();
   endfunction
@@ -51,10 +61,21 @@ package sq_tb_uopc_pkg;
   // A later lookup of the same block within a few cycles continues it past its first line
   function automatic void note_lookup(int unsigned ftq_idx, u64_t start_pc, bit hit);
     u64_t key = block_key(ftq_idx, start_pc);
+    recent_t recent;
+    while (recent_lookups.size() > 0 && $time - recent_lookups[0].stamp > RecentWindow) begin
+      void'(recent_lookups.pop_front());
+    end
+    if ((start_pc & u64_t'(packet_bytes - 1)) == 0) begin
+      recent.ftq_idx  = ftq_idx;
+      recent.start_pc = start_pc;
+      recent.stamp    = $time;
+      recent_lookups.push_back(recent);
+    end
     if (block_lookup.exists(key) && $time - block_lookup[key].stamp < ContinuationWindow) return;
     block_lookup[key].hit   = hit;
     block_lookup[key].stamp = $time;
   endfunction
+
 
   function automatic bit first_lookup_hit(int unsigned ftq_idx, u64_t start_pc, time since);
     u64_t key = block_key(ftq_idx, start_pc);

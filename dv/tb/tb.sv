@@ -262,6 +262,11 @@ module tb;
     $display("SQ-TB: counters %s %0d, %s %0d, %s %0d, %s %0d, %s %0d", name[6], value[6], name[7],
              value[7], name[8], value[8], name[9], value[9], name[10], value[10]);
     update_drops = value[8];
+
+    // Every program reruns code, so an enabled micro-op cache must serve some of it
+    if (knobs.ctrl[6] && value[0] >= 1000 && value[4] == 0)
+      sq_tb_error($sformatf(
+                  "UOPC_HIT is 0 over %0d blocks with the micro-op cache enabled", value[0]));
     if (value[9] != u_backend.uop_transfers)
       sq_tb_error($sformatf("UOPS %0d, transfers seen %0d", value[9], u_backend.uop_transfers));
     if (value[1] != u_backend.redirects_sent)
@@ -304,6 +309,51 @@ module tb;
         "mispredicts, limit", limit);
   endfunction
 
+  // uopc_penalty_max: every redirect target served by the micro-op cache is on the port within
+  // the bound, and at least one such target was measured
+  function automatic void bound_uopc_penalty();
+    int unsigned bound;
+    int over = 0;
+    int worst = 0;
+    if (!$value$plusargs("uopc_penalty_max=%d", bound)) return;
+    if (!sq_tb_uopc_pkg::uopc_watched) begin
+      sq_tb_error("uopc_penalty_max: the design has no micro-op cache to measure");
+      return;
+    end
+    if (u_backend.penalties_uopc.size() == 0) begin
+      sq_tb_error("uopc_penalty_max: no redirect target was served by the micro-op cache");
+      return;
+    end
+    foreach (u_backend.penalties_uopc[i]) begin
+      if (u_backend.penalties_uopc[i] > int'(bound)) over++;
+      if (u_backend.penalties_uopc[i] > worst) worst = u_backend.penalties_uopc[i];
+    end
+    if (over != 0) begin
+      sq_tb_error($sformatf(
+                  "redirect penalty on a micro-op cache hit: %0d of %0d samples over %0d, worst %0d",
+                  over, u_backend.penalties_uopc.size(), bound, worst));
+    end
+  endfunction
+
+  // ret_mispredict_slack: back-end mispredicts of returns stay within the reference model's count
+  // plus the slack, so a return-stack action that fetch failed to repair shows up
+  function automatic void bound_return_mispredicts();
+    int unsigned slack;
+    longint unsigned reference;
+    if (!$value$plusargs("ret_mispredict_slack=%d", slack)) return;
+    reference = u_backend.ref_model.return_mispredicts();
+    if (u_backend.ref_model.returns() == 0) begin
+      sq_tb_error("ret_mispredict_slack: the program committed no return");
+      return;
+    end
+    $display("SQ-TB: return mispredicts RTL %0d, reference %0d, slack %0d",
+             u_backend.mispredicts_return, reference, slack);
+    if (u_backend.mispredicts_return > reference + slack) begin
+      sq_tb_error($sformatf("return mispredicts %0d exceed the reference model's %0d plus %0d",
+                            u_backend.mispredicts_return, reference, slack));
+    end
+  endfunction
+
   task automatic report();
     int sorted[$];
     real ref_mpki;
@@ -341,6 +391,7 @@ module tb;
       $display("SQ-TB: %0d mispredict targets missed the instruction cache and are in neither",
                u_backend.penalties_refill);
     end
+    bound_uopc_penalty();
     if (knobs.ctrl[7]) prefetch = "on";
     else prefetch = "off";
     $display("MEASURE demand misses [%s]: %0d in %0d instructions, %s per thousand, %s %s",
@@ -382,6 +433,7 @@ module tb;
       $display("MEASURE update drops [%s]: UPDATE_DROP %0d over %0d committed blocks",
                knobs.make_target, update_drops, u_backend.blocks_committed);
     end
+    bound_return_mispredicts();
     sq_tb_pred_pkg::final_report(knobs.make_target, knobs.ctrl, u_backend.redirects_sent);
   endtask
 
