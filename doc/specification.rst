@@ -629,7 +629,9 @@ conditional branch, and updated at once. Branch-heavy programs whose branches fo
 are reported but do not carry the gshare ratio, because no history predicts them.
 
 Loops whose blocks average fewer than 7.2 micro-ops cannot reach the delivery target at one block
-per cycle, because one block is delivered per cycle.
+per cycle, because one block is delivered per cycle. Delivery is measured with a back end that
+takes every micro-op offered and commits a block in every cycle that has one to commit, because a
+slower commit fills the FTQ and then limits the front end to the back end's rate.
 
 Micro-op cache
 --------------
