@@ -227,8 +227,12 @@ entry in the metadata.
 
 A table's entry is changed by a read-modify-write of its row through the table's update queue. The
 write keeps the other slot as read. A provider whose tag no longer matches at the read is left
-alone, and an allocation writes whatever the row held. The base bimodal arrays learn from every
-conditional branch, as described above.
+alone. An allocation overwrites the slot whatever tag it holds, unless the read finds the slot's
+useful bit set, and then the slot is written back unchanged. The free bits were taken at
+prediction, and an older update of the same row can have set that bit since. Without the check,
+two branches that share a row and slot of one table keep overwriting each other's entry. Where
+every update lands before the next prediction, as in the reference model, the check never
+applies. The base bimodal arrays learn from every conditional branch, as described above.
 
 Global history
 --------------

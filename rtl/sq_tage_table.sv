@@ -231,7 +231,11 @@ module sq_tage_table
   end
 
   // Row change on the row read in the previous cycle. A trained slot whose tag no longer matches
-  // is left alone, while an allocation takes the slot whatever it held.
+  // is left alone. An allocation takes the slot unless the read finds its useful bit set.
+  //
+  // The free bits come from the prediction read, which can be many blocks older than this read.
+  // A younger branch of the same row and slot would otherwise overwrite an entry that an update
+  // queued ahead of it has just made useful, and the two branches would keep evicting each other.
   for (genvar bank = 0; bank < Banks; bank++) begin : g_modify
     tage_change_t change;
     tage_row_t row;
@@ -242,9 +246,11 @@ module sq_tage_table
       row = rdata[bank];
       for (int unsigned slot = 0; slot < 2; slot++) begin
         if (change.alloc[slot]) begin
-          row[slot].tag = change.tag;
-          row[slot].ctr = change.taken[slot] ? '0 : '1;
-          row[slot].useful = 1'b0;
+          if (!rdata[bank][slot].useful) begin
+            row[slot].tag = change.tag;
+            row[slot].ctr = change.taken[slot] ? '0 : '1;
+            row[slot].useful = 1'b0;
+          end
         end else if (change.train[slot]) begin
           if (rdata[bank][slot].tag == change.tag) begin
             if (change.taken[slot] && row[slot].ctr != CtrMax) begin

@@ -155,6 +155,7 @@ module tb_tage;
   int unsigned trains_landed;
   int unsigned trains_matched;
   int unsigned allocs_landed;
+  int unsigned allocs_blocked;
   int unsigned clears_landed;
   int unsigned dropped;
   int unsigned age_walks;
@@ -348,9 +349,11 @@ module tb_tage;
     for (int slot = 0; slot < 2; slot++) begin
       case (change.act[slot])
         ActAlloc: begin
-          result[slot].tag = change.tag;
-          result[slot].ctr = change.taken[slot] ? 3'sd0 : -3'sd1;
-          result[slot].useful = 1'b0;
+          if (!row[slot].useful) begin
+            result[slot].tag = change.tag;
+            result[slot].ctr = change.taken[slot] ? 3'sd0 : -3'sd1;
+            result[slot].useful = 1'b0;
+          end
         end
         ActTrain: begin
           if (row[slot].tag == change.tag) begin
@@ -483,7 +486,10 @@ module tb_tage;
                     trains_landed++;
                     if (model_row[tbl][index][slot].tag == change.tag) trains_matched++;
                   end
-                  if (change.act[slot] == ActAlloc) allocs_landed++;
+                  if (change.act[slot] == ActAlloc) begin
+                    if (model_row[tbl][index][slot].useful) allocs_blocked++;
+                    else allocs_landed++;
+                  end
                   if (change.act[slot] == ActClear) clears_landed++;
                 end
                 model_row[tbl][index] = expected;
@@ -991,11 +997,12 @@ module tb_tage;
              Small, checked_resp, hits_text, used_alt_seen);
     $display("tb_tage: %0d rows written (%0d trains, %0d with a matching tag, %0d allocations)",
              landed, trains_landed, trains_matched, allocs_landed);
+    $display("tb_tage: %0d allocations met a useful entry and left it", allocs_blocked);
     $display("tb_tage: %0d useful clears, %0d dropped, %0d held, %0d use-alt moves, %0d walks",
              clears_landed, dropped, held, use_alt_moves, age_walks);
     if (errors != 0 || checked_resp == 0 || used_alt_seen == 0 || trains_matched == 0 ||
-        allocs_landed == 0 || clears_landed == 0 || dropped == 0 || held == 0 ||
-        use_alt_moves == 0 || age_walks == 0 || resp_hits[Tables-1] == 0) begin
+        allocs_landed == 0 || allocs_blocked == 0 || clears_landed == 0 || dropped == 0 ||
+        held == 0 || use_alt_moves == 0 || age_walks == 0 || resp_hits[Tables-1] == 0) begin
       $error("tb_tage FAILED with %0d errors", errors);
       $fatal(1);
     end
