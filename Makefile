@@ -4,12 +4,15 @@ BUILD_DIR ?= build
 NPROC ?= $(shell nproc)
 VERILATOR ?= verilator
 SLANG ?= slang
+PYTHON ?= python3
+# make test instruments the design, so make coverage reads what the test runs left
+COVERAGE ?= 1
 
 BUILDS := large small
 SRAM_MODELS := dv/models/sram/sq_sram_model.sv $(filter-out dv/models/sram/sq_sram_model.sv,$(wildcard dv/models/sram/*.sv))
 LINT_WAIVERS := $(RTL_DIR)/lint/waivers.vlt
 
-.PHONY: all lint elab synth test unit top mutants
+.PHONY: all lint elab synth test unit top coverage mutants
 all: lint elab test
 
 include tools/tools.mk
@@ -29,17 +32,17 @@ synth: $(addprefix tool-synth-,$(BUILDS))
 
 # Unit tests (Verilator), one line per test in dv/unit/tests.list
 unit:
-	dv/run_unit.sh $(BUILD_DIR)/unit
+	COVERAGE=$(COVERAGE) dv/run_unit.sh $(BUILD_DIR)/unit
 
 # Top-level tests, every row of dv/tests/list
 top:
-	dv/run_top.sh $(BUILD_DIR)/dv
+	COVERAGE=$(COVERAGE) dv/run_top.sh $(BUILD_DIR)/dv
 
 # Unit tests, the top-level list under Verilator and its tagged rows under the team simulator
 test:
 	@status=0; \
-	dv/run_unit.sh $(BUILD_DIR)/unit || status=1; \
-	dv/run_top.sh $(BUILD_DIR)/dv || status=1; \
+	COVERAGE=$(COVERAGE) dv/run_unit.sh $(BUILD_DIR)/unit || status=1; \
+	COVERAGE=$(COVERAGE) dv/run_top.sh $(BUILD_DIR)/dv || status=1; \
 	$(MAKE) --no-print-directory tool-top-sim || status=1; \
 	results="$(BUILD_DIR)/unit/results.txt $(BUILD_DIR)/dv/results.txt $(BUILD_DIR)/dv-team/results.txt"; \
 	passed=$$(cat $$results | grep -c '^PASS'); \
@@ -47,6 +50,11 @@ test:
 	echo "measured targets:"; cat $(BUILD_DIR)/dv/measures.txt; \
 	echo "$$passed passed, $$failed failed"; \
 	exit $$status
+
+# Line and branch coverage of rtl/ and the corner cases, from the runs of make test. Below the
+# target is reported, while missing data, a failed row or an unreadable report fails.
+coverage:
+	$(PYTHON) dv/cov/report.py --build $(BUILD_DIR) --exclusions dv/cov/exclusions.txt --target 90
 
 # Deliberate one-line faults of dv/mutants/table.tsv, each on a copy of the tree
 mutants:

@@ -4,6 +4,8 @@
 #   make -f dv/dv.mk regress [BUILD=large|small]
 #
 # TEST names a row of dv/tests/list. Outputs go under DV_OUT. RTL_DIR may point to a copy of rtl/.
+# COVERAGE=1 builds the testbench with the design instrumented for line and branch coverage, and
+# each run then leaves coverage.dat in its run folder.
 
 DV_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 DV_OUT ?= $(DV_ROOT)/build/dv
@@ -14,6 +16,7 @@ CASES := $(DV_ROOT)/dv/tests/cases
 PYTHON ?= python3
 VERILATOR ?= verilator
 JOBS ?= $(shell nproc)
+COVERAGE ?= 0
 
 # Row of the test list: name program build seed knobs...
 TEST ?= sort
@@ -38,11 +41,13 @@ PROGS := $(DV_OUT)/progs
 
 # Testbench build per configuration and RTL folder
 SIM_TAG := $(if $(filter $(abspath $(RTL_DIR)),$(DV_ROOT)/rtl),,-$(subst /,_,$(abspath $(RTL_DIR))))
-SIM_DIR := $(DV_OUT)/sim-$(BUILD)$(SIM_TAG)
+SIM_DIR := $(DV_OUT)/sim-$(BUILD)$(SIM_TAG)$(if $(filter 1,$(COVERAGE)),-cov,)
 SIM := $(SIM_DIR)/Vtb
 SIM_DEFINES := $(if $(filter small,$(BUILD)),-DSQ_SMALL,)
+COV_SCOPE := $(if $(filter 1,$(COVERAGE)),$(DV_ROOT)/dv/cov/scope.vlt,)
 VFLAGS := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
-    --x-initial unique --top-module tb -j $(JOBS) $(SIM_DEFINES)
+    --x-initial unique --top-module tb -j $(JOBS) $(SIM_DEFINES) \
+    $(if $(COV_SCOPE),--coverage-line $(COV_SCOPE),)
 TB_SOURCES := $(shell sed -e 's|^|$(DV_ROOT)/|' $(DV_ROOT)/dv/tb.f)
 MODEL_SOURCES := $(wildcard $(DV_ROOT)/dv/models/sram/*.sv)
 RTL_SOURCES = $(shell sed -e '/^\s*$$/d' -e '/^\s*\(#\|\/\/\)/d' -e 's|^\([^/+-]\)|$(dir $(RTL_F))\1|' $(RTL_F))
@@ -75,7 +80,7 @@ $(PROGS)/%.trace: $(PROGS)/%.elf $(DV_ROOT)/dv/tb/spike_trace.py | dv-tools
 	    $(PYTHON) $(DV_ROOT)/dv/tb/spike_trace.py $< $@.$$$$.log $@.$$$$.tmp $@.$$$$.image && \
 	    mv $@.$$$$.image $(PROGS)/$*.image && mv $@.$$$$.tmp $@; status=$$?; rm -f $@.$$$$.*; exit $$status
 
-$(SIM): $(TB_SOURCES) $(MODEL_SOURCES) $(RTL_F) $(RTL_SOURCES)
+$(SIM): $(TB_SOURCES) $(MODEL_SOURCES) $(RTL_F) $(RTL_SOURCES) $(COV_SCOPE)
 	@mkdir -p $(SIM_DIR)
 	$(VERILATOR) $(VFLAGS) -Mdir $(SIM_DIR) -o Vtb $(filter %sq_pkg.sv,$(RTL_SOURCES)) \
 	    $(MODEL_SOURCES) $(TB_SOURCES) $(filter-out %sq_pkg.sv,$(RTL_SOURCES)) > $(SIM_DIR)/build.log 2>&1 \
@@ -86,6 +91,7 @@ dv-sim: $(SIM)
 run: $(SIM) $(PROGS)/$(PROGRAM).trace
 	@test -n "$(PROGRAM)" || (echo "no test $(TEST) in $(DV_LIST)"; exit 1)
 	@mkdir -p $(RUN_DIR)
+	@rm -f $(RUN_DIR)/coverage.dat
 	cd $(RUN_DIR) && $(SIM) +trace=$(PROGS)/$(PROGRAM).trace +image=$(PROGS)/$(PROGRAM).image \
 	    +test=$(TEST) +build=$(BUILD) +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
 	    $(KNOBS) > sim.log 2>&1; status=$$?; \

@@ -4,7 +4,8 @@
 # RUN_TARGET gives the make words that run one row (default: the Verilator testbench), and
 # BUILD_SIM=0 skips the Verilator build for a simulator that compiles as it runs. DV_OUT, when
 # set, holds the programs and traces that OUT_DIR would otherwise hold. ROW_TAG, when set, keeps
-# only the rows that carry that word among their knobs.
+# only the rows that carry that word among their knobs. COVERAGE=1 runs instrumented testbenches
+# that leave coverage.dat in every run folder.
 set -uo pipefail
 out=$(realpath -m "$1")
 shift
@@ -14,6 +15,7 @@ run_target=${RUN_TARGET:-run}
 build_sim=${BUILD_SIM:-1}
 row_tag=${ROW_TAG:-}
 dvout=$(realpath -m "${DV_OUT:-$out}")
+sim_suffix=$([ "${COVERAGE:-0}" = 1 ] && echo -cov)
 mkdir -p "$out" "$dvout"
 
 all_rows=$(awk '!/^#/ && NF >= 4 { print $1, $2, $3 }' "$list")
@@ -49,7 +51,7 @@ for build in $( ((build_sim)) && awk '{ print $3 }' <<<"$rows" | sort -u); do
   # A parallel C++ build can trip over its own precompiled header; one clean retry covers it
   make --no-print-directory -f dv/dv.mk dv-sim BUILD="$build" DV_OUT="$dvout" \
     >"$out/sim-$build.log" 2>&1 ||
-    { rm -rf "$dvout/sim-$build"; make --no-print-directory -f dv/dv.mk dv-sim BUILD="$build" DV_OUT="$dvout" \
+    { rm -rf "$dvout/sim-$build$sim_suffix"; make --no-print-directory -f dv/dv.mk dv-sim BUILD="$build" DV_OUT="$dvout" \
       >"$out/sim-$build.log" 2>&1; } ||
     { tail -30 "$out/sim-$build.log"; echo "top: testbench build failed"; exit 1; }
 done

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Builds and runs the unit tests of dv/unit/tests.list under Verilator, in parallel.
 # Usage: run_unit.sh BUILD_DIR [NAME...]. A test passes when it builds and its run exits 0.
+# COVERAGE=1 instruments the design and leaves coverage.dat in each test's folder.
 set -uo pipefail
 build=$1
 shift
@@ -15,15 +16,21 @@ run_one() {
   [ "$params" != "-" ] && IFS=, read -r -a gparams <<<"$params"
   local plus=()
   [ "$args" != "-" ] && IFS=, read -r -a plus <<<"$args"
+  local cov_build=() cov_run=()
+  if [ "${COVERAGE:-0}" = 1 ]; then
+    cov_build=(--coverage-line dv/cov/scope.vlt)
+    cov_run=(+verilator+coverage+file+"$dir/coverage.dat")
+  fi
   mkdir -p "$dir"
+  rm -f "$dir/coverage.dat"
   if ! verilator --binary --assert --timing -Wno-fatal --x-assign unique --x-initial unique \
       -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-      "$flag" "$flist" --top-module "$top" "${gparams[@]}" -Mdir "$dir/obj" -o sim \
+      "${cov_build[@]}" "$flag" "$flist" --top-module "$top" "${gparams[@]}" -Mdir "$dir/obj" -o sim \
       >"$dir/build.log" 2>&1; then
     echo "FAIL $name (build, see $dir/build.log)"
     return 1
   fi
-  if ! timeout 600 "$dir/obj/sim" +verilator+rand+reset+2 "${plus[@]}" >"$dir/run.log" 2>&1; then
+  if ! timeout 600 "$dir/obj/sim" +verilator+rand+reset+2 "${cov_run[@]}" "${plus[@]}" >"$dir/run.log" 2>&1; then
     echo "FAIL $name (run, see $dir/run.log)"
     return 1
   fi
