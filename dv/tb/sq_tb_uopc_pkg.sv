@@ -13,12 +13,15 @@ package sq_tb_uopc_pkg;
   int unsigned held_set[u64_t];
   bit held_stored[u64_t];
 
-  // Outcome of the first micro-op cache lookup of a block, by FTQ index and start PC
+  // Outcomes of the latest micro-op cache lookups of a block, by FTQ index and start PC. A block
+  // that S2 overrides is looked up again under the same key, and the redirect penalty goes by the
+  // first lookup after the redirect, so a few are kept.
   typedef struct {
     bit  hit;
     time stamp;
   } lookup_t;
-  lookup_t block_lookup[u64_t];
+  lookup_t block_lookup[u64_t][$];
+  localparam int unsigned LookupsKept = 4;
 
   // Lookups of blocks that start at a packet base, over the last RecentWindow
   typedef struct {
@@ -62,6 +65,7 @@ package sq_tb_uopc_pkg;
   function automatic void note_lookup(int unsigned ftq_idx, u64_t start_pc, bit hit);
     u64_t key = block_key(ftq_idx, start_pc);
     recent_t recent;
+    lookup_t lookup;
     while (recent_lookups.size() > 0 && $time - recent_lookups[0].stamp > RecentWindow) begin
       void'(recent_lookups.pop_front());
     end
@@ -71,15 +75,23 @@ package sq_tb_uopc_pkg;
       recent.stamp    = $time;
       recent_lookups.push_back(recent);
     end
-    if (block_lookup.exists(key) && $time - block_lookup[key].stamp < ContinuationWindow) return;
-    block_lookup[key].hit   = hit;
-    block_lookup[key].stamp = $time;
+    if (block_lookup.exists(key) && block_lookup[key].size() > 0 &&
+        $time - block_lookup[key][$].stamp < ContinuationWindow)
+      return;
+    lookup.hit   = hit;
+    lookup.stamp = $time;
+    block_lookup[key].push_back(lookup);
+    if (block_lookup[key].size() > LookupsKept) void'(block_lookup[key].pop_front());
   endfunction
 
 
   function automatic bit first_lookup_hit(int unsigned ftq_idx, u64_t start_pc, time since);
     u64_t key = block_key(ftq_idx, start_pc);
-    return block_lookup.exists(key) && block_lookup[key].stamp >= since && block_lookup[key].hit;
+    if (!block_lookup.exists(key)) return 1'b0;
+    foreach (block_lookup[key][i]) begin
+      if (block_lookup[key][i].stamp >= since) return block_lookup[key][i].hit;
+    end
+    return 1'b0;
   endfunction
 
   function automatic void note_icache_miss(u64_t vaddr, int unsigned set, u64_t paddr);
