@@ -48,3 +48,27 @@ tool-sim:
 tool-top-sim:
 	DV_OUT=$(BUILD_DIR)/dv RUN_TARGET="-f tools/sim.mk poppy-run" BUILD_SIM=0 ROW_TAG=+team_sim \
 		dv/run_top.sh $(BUILD_DIR)/dv-team
+
+# The benches of the formal harnesses under the team simulator, one line each in
+# dv/formal/benches.list
+FORMAL_SEED ?= 1
+
+.PHONY: tool-formal-sim
+tool-formal-sim:
+	@mkdir -p $(BUILD_DIR)/formal-sim/team
+	@grep -vE '^[[:space:]]*(#|$$)' dv/formal/benches.list | { \
+	    status=0; passed=0; failed=0; \
+	    while read -r name top params flist; do \
+	        dir=$(BUILD_DIR)/formal-sim/team/$$name; mkdir -p $$dir; \
+	        [ "$$params" = "-" ] && params=""; \
+	        if (cd $$dir && $(POPPY) sim -F $(abspath dv/formal)/$$flist --top $$top $$params \
+	            --seed $(FORMAL_SEED) +seed=$(FORMAL_SEED) > sim.log 2>&1) && \
+	            grep -q '^FORMAL-TB .* PASS' $$dir/sim.log; then \
+	            echo "PASS $$name (team simulator)"; passed=$$((passed + 1)); \
+	        else \
+	            echo "FAIL $$name (team simulator, see $$dir/sim.log)"; \
+	            failed=$$((failed + 1)); status=1; \
+	        fi; \
+	    done; \
+	    echo "formal benches under the team simulator: $$passed passed, $$failed failed"; \
+	    [ $$passed -gt 0 ] && exit $$status; exit 1; }
