@@ -12,7 +12,7 @@ BUILDS := large small
 SRAM_MODELS := dv/models/sram/sq_sram_model.sv $(filter-out dv/models/sram/sq_sram_model.sv,$(wildcard dv/models/sram/*.sv))
 LINT_WAIVERS := $(RTL_DIR)/lint/waivers.vlt
 
-.PHONY: all lint elab synth test unit top coverage mutants
+.PHONY: all lint elab synth test unit top coverage formal mutants
 all: lint elab test
 
 include tools/tools.mk
@@ -55,6 +55,14 @@ test:
 # target is reported, while missing data, a failed row or an unreadable report fails.
 coverage:
 	$(PYTHON) dv/cov/report.py --build $(BUILD_DIR) --exclusions dv/cov/exclusions.txt --target 90
+
+# Proofs of the formal harnesses, then their benches under Verilator and the team simulator
+formal:
+	@status=0; \
+	dv/formal/run.sh $(BUILD_DIR)/formal || status=1; \
+	dv/formal/run_sim.sh $(BUILD_DIR)/formal-sim/verilator || status=1; \
+	$(MAKE) --no-print-directory tool-formal-sim || status=1; \
+	exit $$status
 
 # Deliberate one-line faults of dv/mutants/table.tsv, each on a copy of the tree
 mutants:

@@ -274,7 +274,7 @@ Return stack
 The return stack has 32 entries (16 small) of 47-bit return addresses, a top pointer and a depth
 that counts valid entries up to the size. A push advances the pointer (wrapping), writes the entry
 there and raises the depth unless it is full, so an overflow overwrites the oldest entry. A pop
-moves the pointer back and lowers the depth, and at depth zero changes neither. A block applies at most one
+moves the pointer back and lowers the depth unless it is zero. A block applies at most one
 action, from the kind of its taken end: Call and IndCall push, Ret pops, RetCall pops and then
 pushes. The pushed address is the halfword after the call, ``packet base + 2 x (slot offset + 1)``.
 
