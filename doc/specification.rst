@@ -672,7 +672,8 @@ says the block has a second line, the block's end offset, its pre-decode summary
 first half (valid bit and 16 bits) and the micro-ops without their FTQ index. The tag is the
 physical page number, the PC bits between the set index and the page offset, the start halfword,
 and whether the block began with a pending first half. Valid bits, and for every line the
-instruction-cache way and the set-index bits that the micro-op cache set does not imply, are flops.
+instruction-cache way, the set-index bits that the micro-op cache set does not imply and whether its
+block takes its first half from the previous 64-byte line, are flops.
 
 Lookup and hit
 ~~~~~~~~~~~~~~
@@ -688,7 +689,13 @@ A lookup hits when all of the following hold:
 - the translation of the block succeeded with execute permission,
 - a first line in the set has a matching tag, and its second line matches too if it has one,
 - the line's end offset is at or beyond the end that the pre-decode check gives for the block's
-  current prediction (described below).
+  current prediction (described below), or the block is the target of a back-end redirect.
+
+A back-end redirect target whose line ends before the checked end makes a partial hit. It is
+served up to the line's end, and the rest of the block is fetched after it (see "Rest of a block"
+below). Any other block misses on a line that is too short. As it leaves F1, that line (with its
+second line, if it has one) loses its valid bit, so that the longer line which the block now builds
+is the one found next time. The longer line serves every prediction that the short one served.
 
 F1 decides only when the F2 register is empty, because the pending state of the block settles when
 the block before it leaves F2. Until then the block stays in F1 and both caches are read again
@@ -706,11 +713,15 @@ direction and target, and a mismatch raises the same pre-decode redirect, regist
 the arbiter one cycle after the hit leaves F1. A third instruction always lies after the second, so
 it is in range exactly when the predicted end is neither of the first two.
 
-The history check is repeated too. The conditional branches of the summary up to the predicted end
-are compared with the predicted conditional slots, in number and in the outcome of the last one.
-When only these differ, the redirect keeps the predicted end, direction and next PC, and serves to
-restore the history and the return stack. When the end matches, every control-flow instruction up
-to it is one of the first two, so the summary holds every branch that the check needs.
+The history and return-stack checks are repeated too. The conditional branches of the summary up
+to the predicted end are compared with the predicted conditional slots, in number and in the
+outcome of the last one. When the block is predicted taken, the return-stack action (push, pop, pop
+and push, none) of the summary's instruction at the predicted end is compared with the action of
+the predicted slot there, so a call predicted as a plain jump, or a return predicted as an indirect
+jump, is caught. When only these checks fail, the redirect keeps the predicted end, direction and
+next PC, and serves to restore the history and the return stack. When the end matches, every
+control-flow instruction up to it is one of the first two, so the summary holds everything that
+these checks need. The same checks are made on the last hit against S2's prediction (below).
 
 A hit delivers the micro-ops whose last halfword is at or before the checked end, packed from lane
 0 with the second line behind the first. In the same cycle the summary is written to the block's
@@ -741,30 +752,60 @@ the read pointer. Rows from F4 still go straight into an empty head row.
 
 The micro-op cache keeps the last hit's FTQ index, start PC, summary and the end it was served
 with. When S2 overrides a block that waits in the queue and is that last hit, the summary is
-checked again against the final prediction and the override's target:
+checked again against the final prediction and the override's target. The override keeps the
+block (the broadcast's ``keep`` bit), so the FTQ moves on past it, the served micro-ops are
+released by the override, and a mismatch against the summary raises a pre-decode redirect in the
+next cycle. When the end moved, the pending half after the block is cleared.
 
-- If the new end is not past the served end, the override keeps the block (the broadcast's
-  ``keep`` bit). The queue drops the block's micro-ops after the new end, the FTQ moves on past the
-  block, and a mismatch against the summary raises a pre-decode redirect in the next cycle. When
-  the end moved, the pending half after the block is cleared.
-- Otherwise the override squashes the block's micro-ops, the pending state that the hit replaced
-  is restored, and the FTQ fetches the block again from its start with the final prediction. Its
-  S2 result is then in, so it is released as soon as it is written.
+- If the new end is not past the served end, the queue drops the block's micro-ops after the new
+  end, and a rest of a partial hit that still waits for F0 is cancelled.
+- Otherwise the rest of the block is fetched from the halfword after the served end with the end,
+  direction and next PC of the check against S2. It replaces a rest of a partial hit that still
+  waits for F0.
 
 For example, a target block served to its packet end, whose S2 result predicts a taken branch at
-halfword 6, keeps its micro-ops up to halfword 6 and costs no refetch.
+halfword 6, keeps its micro-ops up to halfword 6. A target block at 0x8000_0100 served up to a
+branch at halfword 5 that S0 predicted taken, whose S2 result predicts the branch not taken and the
+block to run to its packet end, keeps its micro-ops up to halfword 5, and its rest is fetched from
+0x8000_010c.
+
+We keep the served part and fetch the rest, rather than deliver the whole line and cut it at S2's
+end in the queue, because that cut would sit on the queue's refill path, which has no time to spare.
 
 Redirect penalty on a hit: the back-end redirect is sampled in cycle 0, the target is in S0 and F0
 in cycle 1, its hit is written to the queue at the end of F1 in cycle 2, released by its S2 result
-in cycle 3 and on the port in cycle 4. The limit is 4 cycles.
+in cycle 3 and on the port in cycle 4. The limit is 4 cycles. A partial hit, and a hit that S2
+lengthens, release the served micro-ops in cycle 3 as well, and the rest follows from the
+instruction-cache path.
+
+Rest of a block
+~~~~~~~~~~~~~~~
+
+The rest of a partial hit or of a lengthened hit is fetched as a second piece of the same FTQ
+entry. It starts at the halfword after the served end, which is always the end of an instruction,
+and carries the end, direction and next PC that the check of the whole block gave, so a pre-decode
+redirect raised by that check leaves it alone. It waits in a register in front of F0 and enters F0
+ahead of the FTQ's next block. F0 takes no block from the FTQ in the cycle a partial hit leaves F1,
+so the rest is always the next block to enter F0.
+
+The rest is not looked up in the micro-op cache and makes no fill. It goes down the
+instruction-cache path, and its micro-ops carry the block's FTQ index and offsets after the served
+ones. Its pre-decode in F2 writes no summary and raises no redirect, because the hit's summary
+covers the whole block and the check of the whole block has already been made. The back end has
+seen only the served micro-ops of the block, so a back-end redirect that names the block while its
+rest is in F0, F1 or the F2 register removes the rest there. The F2 register drops it in the cycle
+after a redirect that meets it on its way in from F1.
 
 Build mode and fill
 ~~~~~~~~~~~~~~~~~~~
 
 A lookup miss puts fetch in build mode, and a hit ends it. In build mode only a block that starts at
 a predicted-taken target or a redirect target is looked up, and the others go down the
-instruction-cache path without a lookup, which leaves the port to the fills. Every block that goes
-down the instruction-cache path while the cache is enabled is a fill candidate, unless it faults.
+instruction-cache path without a lookup, which leaves the port to the fills. The block that enters
+F0 in the cycle a hit leaves F1 is looked up as well, although build mode ends only with that cycle,
+so a loop does not send the block after its first hit down the instruction-cache path on every
+pass. Every block that goes down the instruction-cache path while the cache is enabled is a fill
+candidate, unless it faults or is the rest of a block.
 
 When such a block leaves F2 it leaves a build record with its physical page, start PC, pending
 state, checked end, summary, trailing first half and instruction-cache way. Two records cover the
@@ -773,8 +814,12 @@ whose first micro-op is at the block's first offset (-1 with a pending half, els
 halfword). A row goes into the one-line fill buffer when the buffer is empty or written in the same
 cycle, and otherwise the block's fill is dropped. A block is not installed when it has no
 instruction, more than twice the decode width of instructions, or an edge instruction whose first
-half lies in the previous 64-byte line. A back-end redirect that names a block, or a squash of it,
-removes its record.
+half lies in the previous page. A block whose edge instruction starts in the previous 64-byte line
+is installed only when the last block that left F2 before it was still a fill candidate there, and
+no instruction-cache allocation was reported since. That block's own line holds the first half, so
+its fill flag shows that the half was not evicted before it left F2. A hit does not count, because
+an override of the hit can restore an older pending half. A back-end redirect that names a block,
+or a squash of it, removes its record.
 
 The port takes one access per cycle:
 
@@ -785,7 +830,8 @@ The port takes one access per cycle:
    * - rank
      - access
    * - 1
-     - lookup read of the block entering F0, or of the block that stays in F1
+     - lookup read of the block entering F0 (also the one that enters as a hit leaves F1), or of
+       the block that stays in F1
    * - 2
      - write of the fill buffer
 
@@ -810,6 +856,12 @@ demand miss or for a next-line prefetch. In that cycle every line
 whose bytes came from that set and way loses its valid bit, and a record or fill buffer that names
 them is cancelled, as is the fill flag of a block in the F2 register. A valid-bit clear and a set
 of the same line in one cycle leave it clear.
+
+A line whose block takes its first half from the previous 64-byte line does not keep that line's
+way, so it loses its valid bit at an allocation in any way of the previous line's set, and so does
+its record or fill buffer. For example, the line of a block at 0x8000_0200 whose first instruction
+starts at 0x8000_01fe goes with every allocation in the set of 0x8000_01c0. Such an allocation is
+rare in a loop that runs from the micro-op cache, and the flops of a second way per line are saved.
 
 fence.i clears every valid bit of the micro-op cache together with the instruction cache, cancels
 the fill buffer, every record and the fill flag in F2, and from the pulse to the next back-end

@@ -3,7 +3,9 @@
 // hands the packet to F2. A block that cannot leave F1 (TLB miss, cache miss, blocked or stalled
 // read) stays there and reads the arrays again, since SRAM data lasts only one cycle.
 // The micro-op cache is read beside the instruction cache. A block that hits it skips F2 to F4 and
-// goes to the micro-op queue from F1, once no older block is left in F2 to F4.
+// goes to the micro-op queue from F1, once no older block is left in F2 to F4. When a back-end
+// redirect target hits a line shorter than the block, or S2 lengthens a hit that the queue holds,
+// the rest of that block enters F0 ahead of the FTQ.
 module sq_fetch
   import sq_pkg::*;
 #(
@@ -66,6 +68,15 @@ module sq_fetch
     output logic                           last_cut_o,
     output sq_pd_redirect_t                last_redirect_o,
 
+    // Rest of a lengthened hit: restarted or cancelled by an override that keeps the hit, tracked
+    // until it leaves the F2 register
+    input  logic        rest_start_i,
+    input  logic        rest_cancel_i,
+    input  logic        rest_left_i,
+    output logic        rest_live_o,
+    output sq_ftq_idx_t rest_idx_o,
+    output logic        rest_dead_o,
+
     // Micro-op cache fill: blocks leaving F2 and rows leaving F4
     input logic                             fill_blk_valid_i,
     input sq_ftq_idx_t                      fill_blk_idx_i,
@@ -73,6 +84,7 @@ module sq_fetch
     input sq_ppn_t                          fill_blk_ppn_i,
     input logic           [  IcWayBits-1:0] fill_blk_way_i,
     input logic                             fill_blk_pend_i,
+    input logic                             fill_blk_edge_ok_i,
     input sq_pd_summary_t                   fill_blk_summary_i,
     input sq_hw_t                           fill_blk_end_i,
     input logic                             fill_blk_trail_valid_i,
@@ -147,6 +159,17 @@ module sq_fetch
   logic f1_counted_q;
   logic f1_lookup_q;
   logic after_target_q;
+  logic backend_target_q;
+  logic f1_backend_q;
+
+  // F0 input: the rest of a lengthened hit goes before the FTQ's next block
+  logic rest_pending_q;
+  sq_fetch_block_t rest_block_q;
+  logic f0_valid;
+  sq_fetch_block_t f0_block;
+
+  assign f0_valid = rest_pending_q || fetch_valid_i;
+  assign f0_block = rest_pending_q ? rest_block_q : fetch_block_i;
 
   // ITLB
   logic f1_in_tlb;
@@ -162,7 +185,7 @@ module sq_fetch
 
   // A block waiting in F1 for its translation owns the search port, because F0 cannot take a
   // block behind it; the port is selected from registers to keep the search path short.
-  assign search_pc = f1_in_tlb ? f1_block_q.start_pc : fetch_block_i.start_pc;
+  assign search_pc = f1_in_tlb ? f1_block_q.start_pc : f0_block.start_pc;
 
   sq_itlb #(
       .Cfg      (Cfg),
@@ -259,30 +282,48 @@ module sq_fetch
   logic uopc_fill_waiting;
   logic uopc_skip;
   logic uopc_skip_q;
+  sq_fetch_block_t last_rest;
+  logic uopc_partial;
+  sq_fetch_block_t hit_rest;
+  logic partial_go;
 
-  assign f0_lookup = uopc_enable_i && (!uopc_build || after_target_q);
+  // The block that enters F0 as a hit leaves F1 is looked up even though build mode ends only
+  // with that cycle, else it would take the instruction-cache path once per pass of a loop
+  assign f0_lookup = uopc_enable_i && !rest_pending_q && (!uopc_build || after_target_q || uopc_go);
   assign uopc_known = f1_lookup && f1_lookup_q;
   assign uopc_wait = uopc_known && (f2_busy_i || uopc_hit || uopc_skip_q);
   assign uopc_go = uopc_known && !f2_busy_i && uopc_hit && !older_busy_i && hit_ready_i;
+  assign partial_go = uopc_go && uopc_partial;
 
   // Handshakes
   logic f1_offer;
   logic f1_go;
   logic f1_kill;
+  logic f0_ready;
   logic f0_accept;
   logic f0_kill;
   logic fault_leaves;
+  logic f1_rest_q;
+  logic rest_named;
+  logic rest_cancel;
+
+  // The back end has seen only the served part of a lengthened hit, so a back-end redirect that
+  // names the block removes its rest wherever it is
+  assign rest_named = backend_redirect && (redirect_i.ftq_idx == rest_block_q.ftq_idx);
+  assign rest_cancel = rest_cancel_i && (last_idx_o == rest_block_q.ftq_idx);
 
   assign f1_offer = f1_valid_q &&
       ((f1_state_q == F1Lookup && hit && !uopc_wait) || f1_state_q == F1Fault);
-  assign f1_kill = f1_valid_q && killed(f1_block_q.ftq_idx);
+  assign f1_kill = f1_valid_q && (killed(f1_block_q.ftq_idx) || (f1_rest_q && rest_named));
 
   // Ready ignores the redirect; a block taken in a redirect cycle is dropped below
   assign f1_go = f1_offer && f2_ready_i;
-  assign fetch_ready_o = run_q && !halt_q &&
-      (!f1_valid_q || (f1_go && f1_state_q != F1Fault) || uopc_go);
-  assign f0_accept = fetch_valid_i && fetch_ready_o;
-  assign f0_kill = killed(fetch_block_i.ftq_idx);
+  assign f0_ready = run_q && !halt_q && (!f1_valid_q || (f1_go && f1_state_q != F1Fault) || uopc_go);
+  // A hit that leaves a rest keeps the FTQ's next block out of F0 for that cycle, so that the rest
+  // goes first
+  assign fetch_ready_o = f0_ready && !rest_pending_q && !partial_go;
+  assign f0_accept = f0_valid && f0_ready && !partial_go;
+  assign f0_kill = killed(f0_block.ftq_idx) || (rest_pending_q && (rest_named || rest_cancel));
   assign uopc_miss_go = f1_go && f1_state_q == F1Lookup && f1_lookup_q;
 
   // The offer does not wait for the kill: pre-decode's redirect is built from this handshake and
@@ -298,7 +339,7 @@ module sq_fetch
   assign f1_reads = f1_valid_q && (f1_state_q == F1Reread ||
       (f1_state_q == F1Lookup && !f1_go && !uopc_go && (hit || unknown || uopc_wait)));
   assign rd_req = f0_accept || f1_reads;
-  assign rd_pc = f1_reads ? f1_block_q.start_pc : fetch_block_i.start_pc;
+  assign rd_pc = f1_reads ? f1_block_q.start_pc : f0_block.start_pc;
   assign uopc_rd = f1_reads ? (f1_lookup_q && !uopc_skip) : (f0_accept && f0_lookup);
 
   // A block that waits in F1 gives a re-read of the micro-op cache to a waiting fill, never two in
@@ -324,7 +365,10 @@ module sq_fetch
       .pend_valid_i      (pend_valid_i),
       .pend_base_i       (pend_base_i),
       .pend_next_idx_i   (pend_next_idx_i),
+      .partial_ok_i      (f1_backend_q),
       .hit_o             (uopc_hit),
+      .hit_partial_o     (uopc_partial),
+      .hit_rest_o        (hit_rest),
       .hit_lanes_o       (hit_lanes_o),
       .hit_uop_o         (hit_uop_o),
       .hit_summary_o     (hit_summary_o),
@@ -338,6 +382,7 @@ module sq_fetch
       .last_fits_o       (last_fits_o),
       .last_cut_o        (last_cut_o),
       .last_redirect_o   (last_redirect_o),
+      .last_rest_o       (last_rest),
       .hit_taken_i       (uopc_go),
       .miss_taken_i      (uopc_miss_go),
       .build_o           (uopc_build),
@@ -347,6 +392,7 @@ module sq_fetch
       .blk_ppn_i         (fill_blk_ppn_i),
       .blk_way_i         (fill_blk_way_i),
       .blk_pend_i        (fill_blk_pend_i),
+      .blk_edge_ok_i     (fill_blk_edge_ok_i),
       .blk_summary_i     (fill_blk_summary_i),
       .blk_end_i         (fill_blk_end_i),
       .blk_trail_valid_i (fill_blk_trail_valid_i),
@@ -368,7 +414,7 @@ module sq_fetch
 
   assign hit_valid_o = uopc_go;
 
-  assign f2_build_o  = uopc_enable_i && f1_state_q == F1Lookup;
+  assign f2_build_o  = uopc_enable_i && f1_state_q == F1Lookup && !f1_rest_q;
   assign f2_ppn_o    = f1_ppn_q;
 
   // F1 state
@@ -383,12 +429,18 @@ module sq_fetch
       f1_new_q <= 1'b0;
       f1_counted_q <= 1'b0;
       f1_lookup_q <= 1'b0;
+      f1_rest_q <= 1'b0;
+      f1_backend_q <= 1'b0;
       after_target_q <= 1'b1;
+      backend_target_q <= 1'b0;
     end else begin
       run_q <= 1'b1;
 
       if (redirect_i.valid) after_target_q <= 1'b1;
-      else if (f0_accept) after_target_q <= fetch_block_i.pred.taken;
+      else if (f0_accept) after_target_q <= f0_block.pred.taken;
+
+      if (backend_redirect) backend_target_q <= 1'b1;
+      else if (f0_accept && !rest_pending_q) backend_target_q <= 1'b0;
 
       if (fault_leaves) halt_q <= 1'b1;
       else if (redirect_i.valid) halt_q <= 1'b0;
@@ -400,6 +452,8 @@ module sq_fetch
         f1_new_q <= 1'b1;
         f1_counted_q <= 1'b0;
         f1_lookup_q <= f0_lookup;
+        f1_rest_q <= rest_pending_q;
+        f1_backend_q <= backend_target_q && !rest_pending_q;
         f1_exc_q <= search_exc;
         if (!search_hit) f1_state_q <= F1Tlb;
         else if (search_exc != SqExcNone) f1_state_q <= F1Fault;
@@ -455,7 +509,7 @@ module sq_fetch
 
   always_ff @(posedge clk_i) begin
     if (f0_accept) begin
-      f1_block_q <= fetch_block_i;
+      f1_block_q <= f0_block;
       f1_ppn_q   <= search_ppn;
       f1_size_q  <= search_size;
     end else if (f1_in_tlb && search_hit) begin
@@ -463,6 +517,47 @@ module sq_fetch
       f1_size_q <= search_size;
     end
   end
+
+  // Rest of a hit. It waits for F0 and stays live until it leaves the F2 register. An override
+  // that keeps the hit replaces a rest that still waits, or cancels it. A back-end redirect that
+  // names the block while the rest moves from F1 to F2 marks it dead, and the F2 register drops it
+  // in the next cycle.
+  logic rest_live_q;
+  logic rest_dead_q;
+  logic rest_start_f1;
+
+  assign rest_start_f1 = partial_go && !f1_kill;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rest_pending_q <= 1'b0;
+      rest_live_q <= 1'b0;
+      rest_dead_q <= 1'b0;
+    end else if (rest_start_i || rest_start_f1) begin
+      rest_pending_q <= 1'b1;
+      rest_live_q <= 1'b1;
+      rest_dead_q <= 1'b0;
+    end else begin
+      if (f0_accept || killed(rest_block_q.ftq_idx) || rest_named || rest_cancel) begin
+        rest_pending_q <= 1'b0;
+      end
+      if (rest_left_i || killed(rest_block_q.ftq_idx) || rest_cancel) begin
+        rest_live_q <= 1'b0;
+      end else if (rest_named) begin
+        if (f1_go && f1_rest_q) rest_dead_q <= 1'b1;
+        else rest_live_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rest_start_i) rest_block_q <= last_rest;
+    else if (rest_start_f1) rest_block_q <= hit_rest;
+  end
+
+  assign rest_live_o = rest_live_q;
+  assign rest_idx_o  = rest_block_q.ftq_idx;
+  assign rest_dead_o = rest_dead_q;
 
   // Events
   assign icache_miss_o = f1_lookup && !hit && !unknown && !done_valid && !f1_counted_q;
@@ -509,9 +604,27 @@ module sq_fetch
   assert property (@(posedge clk_i) disable iff (!rst_ni) uopc_go |-> !f2_busy_i && !older_busy_i)
   else $error("%m: micro-op cache hit passes an older block");
 
+  a_rest_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rest_pending_q |-> !fetch_ready_o)
+  else $error("%m: FTQ block taken ahead of the rest of a hit");
+
+  a_rest_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rest_start_i || rest_start_f1 |-> !rest_live_q || rest_pending_q)
+  else $error("%m: rest of a hit started while another is in flight");
+
+  a_rest_cancel_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rest_cancel && rest_live_q |-> rest_pending_q)
+  else $error("%m: rest of a hit cancelled after it entered F1");
+
+  a_rest_pending_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rest_pending_q |-> rest_live_q)
+  else $error("%m: rest of a hit waits for F0 but is not live");
+
   a_valid_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {fetch_ready_o, f2_valid_o, icache_miss_o, itlb_miss_o, f1_valid_q, uopc_go}
+      {fetch_ready_o, f2_valid_o, icache_miss_o, itlb_miss_o, f1_valid_q, uopc_go, rest_live_q}
   ))
   else $error("%m: unknown valid");
 

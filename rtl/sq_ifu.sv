@@ -178,6 +178,13 @@ module sq_ifu
   sq_pd_redirect_t last_redirect;
   logic last_held;
   logic uopc_keep;
+  logic uopc_rest;
+  logic rest_live;
+  sq_ftq_idx_t rest_idx;
+  logic rest_dead;
+  logic rest_in_f2;
+  logic rest_drop;
+  logic pend_evicted_q;
 
   // Register block controls and events
   logic ubtb_enable;
@@ -311,12 +318,19 @@ module sq_ifu
       .last_fits_o           (last_fits),
       .last_cut_o            (last_cut),
       .last_redirect_o       (last_redirect),
+      .rest_start_i          (uopc_rest),
+      .rest_cancel_i         (uopc_keep),
+      .rest_left_i           (rest_in_f2 && (pd_ready || rest_drop)),
+      .rest_live_o           (rest_live),
+      .rest_idx_o            (rest_idx),
+      .rest_dead_o           (rest_dead),
       .fill_blk_valid_i      (pd_summary_valid_f2 && pd_build),
       .fill_blk_idx_i        (pd_block.ftq_idx),
       .fill_blk_pc_i         (pd_block.start_pc),
       .fill_blk_ppn_i        (pd_ppn),
       .fill_blk_way_i        (pd_way),
       .fill_blk_pend_i       (pd_pend),
+      .fill_blk_edge_ok_i    (!pend_evicted_q && !evict_valid),
       .fill_blk_summary_i    (pd_summary_f2),
       .fill_blk_end_i        (pd_end),
       .fill_blk_trail_valid_i(pd_trail_valid),
@@ -381,7 +395,7 @@ module sq_ifu
       .out_build_o   (pd_build),
       .out_ppn_o     (pd_ppn),
       .out_way_o     (pd_way),
-      .out_ready_i   (pd_ready)
+      .out_ready_i   (pd_ready || rest_drop)
   );
 
   sq_pd_align #(
@@ -389,7 +403,7 @@ module sq_ifu
   ) u_pd_align (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .f2_valid_i        (pd_valid),
+      .f2_valid_i        (pd_valid && !rest_drop),
       .f2_block_i        (pd_block),
       .f2_data_i         (pd_data),
       .f2_exc_i          (pd_exc),
@@ -436,12 +450,32 @@ module sq_ifu
 
   assign hit_killed = sq_squashes_block(redirect, f2_block.ftq_idx, ftq_head, Cfg.FtqEntries);
 
+  // The rest of a block served in part from the micro-op cache goes through F2 without writing the
+  // FTQ, because the hit's summary covers the whole block and the hit's check stands in for
+  // pre-decode's. A back-end redirect that names the block drops the rest here (from the port,
+  // which always wins).
+  assign rest_in_f2 = rest_live && pd_valid && (pd_block.ftq_idx == rest_idx);
+  assign rest_drop = rest_in_f2 &&
+      (rest_dead || (redirect_valid_i && (redirect_i.ftq_idx == rest_idx)));
+
+  // A block that takes a pending half from the previous cache line is built only when no eviction
+  // came after that half was read, because its line is then tracked by the previous line's set.
+  // Only a block that leaves F2 still headed for a fill proves that its own line, which holds the
+  // next block's half, saw no eviction. A hit proves nothing, because an override may restore an
+  // older half.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) pend_evicted_q <= 1'b1;
+    else if (evict_valid) pend_evicted_q <= 1'b1;
+    else if (pd_summary_valid_f2) pend_evicted_q <= !pd_build;
+  end
+
   // The FTQ takes the summary and pre-decode redirect from whichever path served the block
   always_comb begin
-    pd_summary_valid = pd_summary_valid_f2;
+    pd_summary_valid = pd_summary_valid_f2 && !rest_in_f2;
     pd_summary_idx = pd_summary_idx_f2;
     pd_summary = pd_summary_f2;
     pd_redirect = pd_redirect_f2;
+    pd_redirect.valid = pd_redirect_f2.valid && !rest_in_f2;
     if (hit_valid) begin
       pd_summary_valid = !hit_killed;
       pd_summary_idx = f2_block.ftq_idx;
@@ -482,11 +516,14 @@ module sq_ifu
   );
 
   // An override of the block that sits in the F2 register keeps it there with the final
-  // prediction. An override of a micro-op cache hit that waits in the queue keeps the block when
-  // its end checked against the final prediction is not past the end it was served with, and the
-  // queue cuts it there. Every other override fetches its block again.
+  // prediction. An override of a micro-op cache hit that waits in the queue keeps the served
+  // micro-ops: the queue cuts them at the end checked against the final prediction, or, when that
+  // end lies past the served end, the rest of the block is fetched from the halfword after it. A
+  // rest that a partial hit left waiting is cancelled or replaced. Every other override fetches
+  // its block again.
   assign uopc_keep = redirect_arb.valid && (redirect_arb.src == SqSrcOverride) && last_valid &&
-      last_held && (last_idx == redirect_arb.ftq_idx) && last_fits;
+      last_held && (last_idx == redirect_arb.ftq_idx);
+  assign uopc_rest = uopc_keep && !last_fits;
 
   always_comb begin
     redirect = redirect_arb;

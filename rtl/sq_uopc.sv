@@ -1,10 +1,9 @@
 // Micro-op cache: lines of decoded micro-ops beside the instruction cache.
-// Every way of a set is read in F0 with the ITLB search, and F1 compares the tags with the block's
-// physical page, start halfword and pending state. A block of up to twice the decode width takes
-// an even way and the odd way after it. A hit is checked against the block's prediction from the
-// stored pre-decode summary and delivered up to the checked end. Lines are filled from F4 through
-// the fill buffer whenever no lookup uses the port, and an instruction-cache eviction or fence.i
-// clears the valid bits of every line whose bytes came from there.
+// Every way of a set is read in F0, and F1 compares the tags with the block's physical page, start
+// halfword and pending state. A hit is checked against the block's prediction from the stored
+// pre-decode summary and served up to the checked end, or up to the end of a shorter line for a
+// back-end redirect target, in which case the rest of the block is fetched separately. Lines are
+// filled from F4 whenever no lookup uses the port, and evictions and fence.i clear them by location.
 module sq_uopc
   import sq_pkg::*;
 #(
@@ -31,7 +30,10 @@ module sq_uopc
     input logic pend_valid_i,
     input logic [VaddrBits-PacketBits-1:0] pend_base_i,
     input sq_ftq_idx_t pend_next_idx_i,
+    input logic partial_ok_i,
     output logic hit_o,
+    output logic hit_partial_o,
+    output sq_fetch_block_t hit_rest_o,
     output logic [HitWidth-1:0] hit_lanes_o,
     output sq_uop_t [HitWidth-1:0] hit_uop_o,
     output sq_pd_summary_t hit_summary_o,
@@ -47,6 +49,7 @@ module sq_uopc
     output logic last_fits_o,
     output logic last_cut_o,
     output sq_pd_redirect_t last_redirect_o,
+    output sq_fetch_block_t last_rest_o,
 
     // Outcome of the block that leaves F1, and build mode
     input  logic hit_taken_i,
@@ -60,6 +63,7 @@ module sq_uopc
     input sq_ppn_t                        blk_ppn_i,
     input logic           [IcWayBits-1:0] blk_way_i,
     input logic                           blk_pend_i,
+    input logic                           blk_edge_ok_i,
     input sq_pd_summary_t                 blk_summary_i,
     input sq_hw_t                         blk_end_i,
     input logic                           blk_trail_valid_i,
@@ -99,6 +103,7 @@ module sq_uopc
   localparam int unsigned UopBits = $bits(sq_uop_t) - FtqIdxBits;
   localparam int unsigned Halfwords = Cfg.FetchBytes / 2;
   localparam int unsigned CountBits = $clog2(DecodeWidth + 1);
+  localparam int unsigned SlotBits = PacketBits - 1;
 
   if (VtagBits < 1 || IcHighBits < 1 || SetTop < LineOffsetBits) begin : g_geometry_check
     $error("sq_uopc: a set must lie inside one page and one cache line's set bits");
@@ -149,14 +154,17 @@ module sq_uopc
   logic [DecodeWidth-1:0][UopBits-1:0] buf_uop;
   logic buf_written;
 
-  // Blocks of more than two rows, or whose edge instruction starts in the previous cache line,
-  // are not installed
+  // Blocks of more than two rows, or whose edge instruction starts in the previous page, are not
+  // installed. An edge instruction that starts in the previous cache line is installed only when
+  // no eviction came between the read of its first half and the build.
   logic blk_fits;
   logic blk_has_second;
+  logic blk_edge;
 
   assign blk_has_second = blk_count_i > 5'(DecodeWidth);
+  assign blk_edge = blk_pend_i && (blk_pc_i[LineOffsetBits-1:PacketBits] == '0);
   assign blk_fits = (blk_count_i != '0) && (blk_count_i <= 5'(2 * DecodeWidth)) &&
-      !(blk_pend_i && blk_pc_i[LineOffsetBits-1:PacketBits] == '0);
+      !(blk_pend_i && blk_pc_i[PageBits-1:PacketBits] == '0) && !(blk_edge && !blk_edge_ok_i);
 
   sq_uopc_fill #(
       .Cfg(Cfg)
@@ -203,6 +211,7 @@ module sq_uopc
   logic [Ways-1:0] valid_q[Sets];
   logic [IcHighBits-1:0] ic_high_q[Sets][Ways];
   logic [IcWayBits-1:0] ic_way_q[Sets][Ways];
+  logic edge_q[Sets][Ways];
 
   // Line 0 of a two-line block stays invalid until line 1 is written next to it
   logic open_valid_q;
@@ -294,24 +303,54 @@ module sq_uopc
     assign rd_line[w] = line_t'(rdata);
   end
 
-  // Valid bits: the fill sets, then evictions and fence.i clear
+  // Lookup results, also used by the valid bits
+  logic read_q;
+  logic [SetBits-1:0] lookup_set;
+  logic use_pend;
+  tag_t lookup_tag;
+  logic [Ways-1:0] match;
+  logic [Ways-1:0] first;
+  logic found;
+  logic [WayBits-1:0] hit_way;
+  line_t line0;
+  line_t line1;
+  logic line_short;
+  sq_hw_t serve_end;
+
+  // Valid bits: the fill sets, then evictions and fence.i clear. A line whose block starts with an
+  // edge instruction from the previous cache line also goes with any way of that line's set.
   logic evict_hits[Sets][Ways];
+  logic [IcSetBits-1:0] evict_next_set;
+
+  assign evict_next_set = evict_set_i + 1'b1;
 
   always_comb begin
     for (int s = 0; s < Sets; s++) begin
       for (int w = 0; w < Ways; w++) begin
-        evict_hits[s][w] = evict_valid_i && (ic_way_q[s][w] == evict_way_i) &&
-            (ic_high_q[s][w] == evict_set_i[IcSetBits-1-:IcHighBits]) &&
-            (IcLowBits'(s >> (LineOffsetBits - PacketBits)) == evict_set_i[IcLowBits-1:0]);
+        logic [IcSetBits-1:0] line_set;
+        line_set = {ic_high_q[s][w], IcLowBits'(s >> (LineOffsetBits - PacketBits))};
+        evict_hits[s][w] = evict_valid_i &&
+            (((ic_way_q[s][w] == evict_way_i) && (line_set == evict_set_i)) ||
+             (edge_q[s][w] && (line_set == evict_next_set)));
       end
     end
   end
+
+  // A block that misses on a line too short for it builds the longer line, which serves every
+  // prediction the short one did, so the short line goes now and is not found first again
+  logic short_miss;
+
+  assign short_miss = miss_taken_i && found && line_short;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int s = 0; s < Sets; s++) valid_q[s] <= '0;
       open_valid_q <= 1'b0;
     end else begin
+      if (short_miss) begin
+        valid_q[lookup_set][hit_way] <= 1'b0;
+        if (line0.has_second) valid_q[lookup_set][hit_way|WayBits'(1)] <= 1'b0;
+      end
       if (fill_write) begin
         if (buf_second) begin
           valid_q[buf_set][open_way_q] <= 1'b1;
@@ -342,6 +381,7 @@ module sq_uopc
     if (fill_write) begin
       ic_high_q[buf_set][fill_way] <= buf_pc[IcTop-1:SetTop];
       ic_way_q[buf_set][fill_way]  <= buf_way;
+      edge_q[buf_set][fill_way]    <= buf_pend && (buf_pc[LineOffsetBits-1:PacketBits] == '0);
     end
     if (fill_go && !buf_second) begin
       open_set_q <= buf_set;
@@ -350,16 +390,6 @@ module sq_uopc
   end
 
   // Lookup
-  logic read_q;
-  logic [SetBits-1:0] lookup_set;
-  logic use_pend;
-  tag_t lookup_tag;
-  logic [Ways-1:0] match;
-  logic [Ways-1:0] first;
-  logic found;
-  logic [WayBits-1:0] hit_way;
-  line_t line0;
-  line_t line1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) read_q <= 1'b0;
@@ -417,7 +447,24 @@ module sq_uopc
       .target_o  (check_target)
   );
 
-  assign hit_o = enable_i && found && (line0.end_offset >= check_end);
+  // A line shorter than the checked end serves only a back-end redirect target, up to its own end.
+  // Any other block misses and builds the longer line.
+  assign line_short = line0.end_offset < check_end;
+  assign serve_end = line_short ? line0.end_offset : check_end;
+  assign hit_o = enable_i && found && (!line_short || partial_ok_i);
+  assign hit_partial_o = line_short;
+
+  always_comb begin
+    hit_rest_o = '0;
+    hit_rest_o.ftq_idx = lookup_block_i.ftq_idx;
+    hit_rest_o.start_pc = {
+      lookup_block_i.start_pc[VaddrBits-1:PacketBits], SlotBits'(line0.end_offset + 1'b1), 1'b0
+    };
+    hit_rest_o.next_pc = check_target;
+    hit_rest_o.pred = lookup_block_i.pred;
+    hit_rest_o.pred.taken = check_taken;
+    hit_rest_o.pred.end_offset = check_end;
+  end
 
   // Micro-ops of both lines, packed and cut at the checked end
   logic [CountBits-1:0] count0;
@@ -444,7 +491,7 @@ module sq_uopc
       end
       last = (OffsetBits + 1)'(hit_uop_o[lane].offset) + (OffsetBits + 1)'(hit_uop_o[lane].len_hw) -
           1'b1;
-      if (last > $signed((OffsetBits + 1)'(check_end))) hit_lanes_o[lane] = 1'b0;
+      if (last > $signed((OffsetBits + 1)'(serve_end))) hit_lanes_o[lane] = 1'b0;
     end
   end
 
@@ -458,7 +505,7 @@ module sq_uopc
   end
 
   assign hit_summary_o = line0.summary;
-  assign hit_trail_valid_o = line0.trail_valid && !check_taken &&
+  assign hit_trail_valid_o = line0.trail_valid && !check_taken && !line_short &&
       (check_end == sq_hw_t'(Halfwords - 1));
   assign hit_trail_half_o = line0.trail_half;
 
@@ -484,7 +531,7 @@ module sq_uopc
       last_idx_q <= lookup_block_i.ftq_idx;
       last_pc_q <= lookup_block_i.start_pc;
       last_summary_q <= line0.summary;
-      last_end_q <= check_end;
+      last_end_q <= serve_end;
     end
   end
 
@@ -513,6 +560,17 @@ module sq_uopc
     last_redirect_o.taken = last_check_taken;
     last_redirect_o.end_offset = last_check_end;
     last_redirect_o.target = last_check_target;
+  end
+
+  // Rest of the last hit past its served end, with the checked end and target
+  always_comb begin
+    last_rest_o = '0;
+    last_rest_o.ftq_idx = last_idx_q;
+    last_rest_o.start_pc = {last_pc_q[VaddrBits-1:PacketBits], SlotBits'(last_end_q + 1'b1), 1'b0};
+    last_rest_o.next_pc = last_check_target;
+    last_rest_o.pred = s2_pred_i;
+    last_rest_o.pred.taken = last_check_taken;
+    last_rest_o.pred.end_offset = last_check_end;
   end
 
   // Build mode: after a miss only taken and redirect targets are looked up

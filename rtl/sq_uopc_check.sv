@@ -125,14 +125,33 @@ module sq_uopc_check
         (line_branch_taken != pred_branch_taken);
   end
 
-  assign mismatch_o = end_mismatch || hist_mismatch;
+  // Return-stack check: the action of the instruction at the taken end against the predicted
+  // slot's. An end that is not one of the first two already mismatches above.
+  sq_cfi_e line_end_kind;
+  sq_cfi_e pred_end_kind;
+  logic ras_mismatch;
+
+  always_comb begin
+    line_end_kind = SqCfiNone;
+    pred_end_kind = SqCfiNone;
+    for (int c = 0; c < 2; c++) begin
+      if (pred_i.taken && at_end[c]) line_end_kind = summary_i.cfi[c].kind;
+      if (pred_i.taken && pred_i.slots[c].valid &&
+          pred_i.slots[c].offset == pred_i.end_offset) begin
+        pred_end_kind = pred_i.slots[c].kind;
+      end
+    end
+    ras_mismatch = sq_ras_op(line_end_kind) != sq_ras_op(pred_end_kind);
+  end
+
+  assign mismatch_o = end_mismatch || hist_mismatch || ras_mismatch;
 
   // Redirect target
   logic [BaseBits-1:0] base;
 
   assign base = start_pc_i[VaddrBits-1:PacketBits];
 
-  // A history-only mismatch keeps the predicted next PC
+  // A history or return-stack mismatch alone keeps the predicted next PC
   always_comb begin
     if (!end_mismatch) target_o = next_pc_i;
     else if (final_taken) target_o = taken_target;

@@ -3,7 +3,8 @@
 // micro-ops. Its rows come out of F4 in order, one line each, and the first row of a block is
 // recognised by the offset of its first micro-op. A row goes into the fill buffer when the buffer
 // is free or written in the same cycle, else the block's fill is dropped. Records and the buffer
-// are cancelled by fence.i and by an eviction of the cache line their bytes came from.
+// are cancelled by fence.i and by an eviction of the cache line their bytes came from, or of any
+// way of the previous line's set when the block starts with an edge instruction from there.
 module sq_uopc_fill
   import sq_pkg::*;
 #(
@@ -64,6 +65,7 @@ module sq_uopc_fill
   localparam int unsigned PacketBits = $clog2(Cfg.FetchBytes);
   localparam int unsigned LineOffsetBits = $clog2(Cfg.IcacheLineBytes);
   localparam int unsigned Records = 2;
+  localparam int unsigned PlaceBits = LineOffsetBits + IcSetBits - PacketBits;
 
   typedef struct packed {
     sq_ftq_idx_t idx;
@@ -78,9 +80,19 @@ module sq_uopc_fill
     logic has_second;
   } record_t;
 
-  logic [IcSetBits+IcWayBits-1:0] evict_place;
-
-  assign evict_place = {evict_set_i, evict_way_i};
+  // An eviction takes the bytes of a block's line, and those of the line before it when the block
+  // starts with an edge instruction from there
+  function automatic logic evicts(input logic evict_valid, input logic [IcSetBits-1:0] evict_set,
+                                  input logic [IcWayBits-1:0] evict_way,
+                                  input logic [PlaceBits-1:0] place,
+                                  input logic [IcWayBits-1:0] way, input logic pend);
+    logic [IcSetBits-1:0] line_set;
+    logic edge_before;
+    line_set = place[PlaceBits-1-:IcSetBits];
+    edge_before = pend && (place[LineOffsetBits-PacketBits-1:0] == '0);
+    return evict_valid && (({evict_set, evict_way} == {line_set, way}) ||
+                           (edge_before && (evict_set + 1'b1 == line_set)));
+  endfunction
 
   // Records
   logic [Records-1:0] rec_valid_q;
@@ -91,10 +103,17 @@ module sq_uopc_fill
   // A back-end redirect that names a block cuts its rows, and any other squash removes them
   always_comb begin
     for (int r = 0; r < Records; r++) begin
-      rec_live[r] = rec_valid_q[r] && !cancel_all_i &&
-          !(evict_valid_i && evict_place == {rec_q[r].pc[LineOffsetBits+:IcSetBits], rec_q[r].way}) &&
-          !sq_squashes_block(redirect_i, rec_q[r].idx, ftq_head_i, Cfg.FtqEntries) && !(
-          redirect_i.valid && redirect_i.src == SqSrcBackend && redirect_i.ftq_idx == rec_q[r].idx);
+      rec_live[r] = rec_valid_q[r] && !cancel_all_i && !evicts(
+        evict_valid_i,
+        evict_set_i,
+        evict_way_i,
+        rec_q[r].pc[PacketBits+:PlaceBits],
+        rec_q[r].way,
+        rec_q[r].pend
+      ) && !sq_squashes_block(
+        redirect_i, rec_q[r].idx, ftq_head_i, Cfg.FtqEntries
+      ) && !(redirect_i.valid && redirect_i.src == SqSrcBackend &&
+             redirect_i.ftq_idx == rec_q[r].idx);
     end
   end
 
@@ -194,8 +213,14 @@ module sq_uopc_fill
   logic [DecodeWidth-1:0] buf_lanes_q;
   logic [DecodeWidth-1:0][UopBits-1:0] buf_uop_q;
 
-  assign buf_cancel = cancel_all_i || (evict_valid_i &&
-      (evict_place == {buf_rec_q.pc[LineOffsetBits+:IcSetBits], buf_rec_q.way}));
+  assign buf_cancel = cancel_all_i || evicts(
+      evict_valid_i,
+      evict_set_i,
+      evict_way_i,
+      buf_rec_q.pc[PacketBits+:PlaceBits],
+      buf_rec_q.way,
+      buf_rec_q.pend
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -38,6 +38,7 @@ module tb;
   sq_ppn_t blk_ppn;
   logic [IcWayBits-1:0] blk_way;
   logic blk_pend;
+  logic blk_edge_ok;
   sq_pd_summary_t blk_summary;
   sq_hw_t blk_end;
   logic blk_trail_valid;
@@ -59,6 +60,12 @@ module tb;
   logic last_fits;
   logic last_cut;
   sq_pd_redirect_t last_redirect;
+  sq_fetch_block_t last_rest;
+  logic hit_taken;
+  logic miss_taken;
+  logic partial_ok;
+  logic hit_partial;
+  sq_fetch_block_t hit_rest;
   logic build;
 
   sq_uopc #(
@@ -74,7 +81,10 @@ module tb;
       .pend_valid_i      (pend_valid),
       .pend_base_i       (pend_base),
       .pend_next_idx_i   (pend_next_idx),
+      .partial_ok_i      (partial_ok),
       .hit_o             (hit),
+      .hit_partial_o     (hit_partial),
+      .hit_rest_o        (hit_rest),
       .hit_lanes_o       (hit_lanes),
       .hit_uop_o         (hit_uop),
       .hit_summary_o     (hit_summary),
@@ -88,8 +98,9 @@ module tb;
       .last_fits_o       (last_fits),
       .last_cut_o        (last_cut),
       .last_redirect_o   (last_redirect),
-      .hit_taken_i       (1'b0),
-      .miss_taken_i      (1'b0),
+      .last_rest_o       (last_rest),
+      .hit_taken_i       (hit_taken),
+      .miss_taken_i      (miss_taken),
       .build_o           (build),
       .blk_valid_i       (blk_valid),
       .blk_idx_i         (blk_idx),
@@ -97,6 +108,7 @@ module tb;
       .blk_ppn_i         (blk_ppn),
       .blk_way_i         (blk_way),
       .blk_pend_i        (blk_pend),
+      .blk_edge_ok_i     (blk_edge_ok),
       .blk_summary_i     (blk_summary),
       .blk_end_i         (blk_end),
       .blk_trail_valid_i (blk_trail_valid),
@@ -149,6 +161,13 @@ module tb;
     summary.cfi[0].kind = SqCfiBranch;
     summary.cfi[0].target_lo = '0;
     summary.cfi[0].carry = SqCarrySame;
+    return summary;
+  endfunction
+
+  function automatic sq_pd_summary_t cfi_at(input int slot, input sq_cfi_e kind);
+    sq_pd_summary_t summary;
+    summary = branch_at(slot);
+    summary.cfi[0].kind = kind;
     return summary;
   endfunction
 
@@ -263,6 +282,9 @@ module tb;
     sq_vaddr_t fall;
     int two;
     enable = 1'b1;
+    hit_taken = 1'b0;
+    miss_taken = 1'b0;
+    partial_ok = 1'b0;
     rd_req = 1'b0;
     rd_pc = '0;
     lookup_block = '0;
@@ -285,6 +307,7 @@ module tb;
     blk_ppn = '0;
     blk_way = '0;
     blk_pend = 1'b0;
+    blk_edge_ok = 1'b1;
     blk_summary = '0;
     blk_end = '0;
     blk_trail_valid = 1'b0;
@@ -355,6 +378,96 @@ module tb;
     lookup(pc, PpnA, 1'b0, 4, 1, 1'b1, packet_pc(40, 0));
     expect_hit("false hit", 4, 0, Width - 1, 1'b1);
 
+    // The hit leaves F1 and S2 then predicts the branch not taken: the rest starts at halfword 3
+    // and runs to the packet end with S2's outcome
+    lookup(pc, PpnA, 1'b0, 4, 2, 1'b1, sq_target_expand(pc, '{lo: '0, carry: SqCarrySame}),
+           branch_at(2));
+    expect_hit("hit before S2", 4, 0, 3, 1'b0);
+    hit_taken = 1'b1;
+    @(posedge clk);
+    #1 hit_taken = 1'b0;
+    lookup_block.pred.taken = 1'b0;
+    lookup_block.pred.end_offset = sq_hw_t'(Halfwords - 1);
+    lookup_block.next_pc = packet_pc(9, 0);
+    #1;
+    checks++;
+    if (last_valid !== 1'b1 || last_idx !== sq_ftq_idx_t'(4) || last_fits !== 1'b0 ||
+        last_cut !== 1'b1 || last_redirect.valid !== 1'b0)
+      fail($sformatf("lengthened by S2: valid %b, index %0d, fits %b, cut %b, redirect %b",
+                     last_valid, last_idx, last_fits, last_cut, last_redirect.valid));
+    checks++;
+    if (last_rest.ftq_idx !== sq_ftq_idx_t'(4) || last_rest.start_pc !== packet_pc(8, 3) ||
+        last_rest.next_pc !== packet_pc(9, 0) || last_rest.pred.taken !== 1'b0 ||
+        last_rest.pred.end_offset !== sq_hw_t'(Halfwords - 1))
+      fail($sformatf("rest: index %0d, start %h, next %h, taken %b, end %0d", last_rest.ftq_idx,
+                     last_rest.start_pc, last_rest.next_pc, last_rest.pred.taken,
+                     last_rest.pred.end_offset));
+
+    // S2 without a slot for the branch: still the rest, with a history repair to the same PC
+    lookup_block.pred.slots = '0;
+    #1;
+    checks++;
+    if (last_fits !== 1'b0 || last_redirect.valid !== 1'b1 ||
+        last_redirect.end_offset !== sq_hw_t'(Halfwords - 1) ||
+        last_redirect.target !== packet_pc(9, 0) || last_rest.start_pc !== packet_pc(8, 3))
+      fail($sformatf("rest with repair: fits %b, redirect %b to %h, end %0d", last_fits,
+                     last_redirect.valid, last_redirect.target, last_redirect.end_offset));
+
+    // S2 agrees with the served end: the block fits and nothing is cut
+    lookup_block.pred.taken = 1'b1;
+    lookup_block.pred.end_offset = sq_hw_t'(2);
+    lookup_block.pred.slots[0] = '{valid: 1'b1, offset: sq_hw_t'(2), kind: SqCfiBranch};
+    lookup_block.next_pc = sq_target_expand(pc, '{lo: '0, carry: SqCarrySame});
+    #1;
+    checks++;
+    if (last_fits !== 1'b1 || last_cut !== 1'b0 || last_redirect.valid !== 1'b0)
+      fail($sformatf("S2 agrees: fits %b, cut %b, redirect %b", last_fits, last_cut,
+                     last_redirect.valid));
+
+    // Return-stack action at the taken end: a call predicted as a plain jump to the right target
+    // is redirected with its end, outcome and target unchanged, and so is a return predicted as an
+    // indirect jump. The right kinds pass.
+    pc = packet_pc(16, 0);
+    fill(8, pc, PpnA, 1, 1'b0, 3, 2, cfi_at(2, SqCfiCall));
+    lookup(pc, PpnA, 1'b0, 8, 2, 1'b1, sq_target_expand(pc, '{lo: '0, carry: SqCarrySame}),
+           cfi_at(2, SqCfiJump));
+    expect_hit("call predicted as a jump", 8, 0, 3, 1'b1);
+    checks++;
+    if (hit_redirect.taken !== 1'b1 || hit_redirect.end_offset !== sq_hw_t'(2) ||
+        hit_redirect.target !== sq_target_expand(pc, '{lo: '0, carry: SqCarrySame}))
+      fail($sformatf("call as a jump: redirect taken %b, end %0d, target %h", hit_redirect.taken,
+                     hit_redirect.end_offset, hit_redirect.target));
+    lookup(pc, PpnA, 1'b0, 8, 2, 1'b1, sq_target_expand(pc, '{lo: '0, carry: SqCarrySame}),
+           cfi_at(2, SqCfiCall));
+    expect_hit("call predicted as a call", 8, 0, 3, 1'b0);
+
+    pc = packet_pc(18, 0);
+    fill(9, pc, PpnA, 2, 1'b0, 3, 2, cfi_at(2, SqCfiRet));
+    lookup(pc, PpnA, 1'b0, 9, 2, 1'b1, packet_pc(50, 0), cfi_at(2, SqCfiInd));
+    expect_hit("return predicted as an indirect jump", 9, 0, 3, 1'b1);
+    checks++;
+    if (hit_redirect.target !== packet_pc(50, 0))
+      fail($sformatf("return as an indirect jump: redirect to %h", hit_redirect.target));
+    lookup(pc, PpnA, 1'b0, 9, 2, 1'b1, packet_pc(50, 0), cfi_at(2, SqCfiRet));
+    expect_hit("return predicted as a return", 9, 0, 3, 1'b0);
+
+    // The same check on the last hit against S2: a call that S2 predicts as a jump
+    pc = packet_pc(16, 0);
+    lookup(pc, PpnA, 1'b0, 8, 2, 1'b1, sq_target_expand(pc, '{lo: '0, carry: SqCarrySame}),
+           cfi_at(2, SqCfiCall));
+    expect_hit("call before S2", 8, 0, 3, 1'b0);
+    hit_taken = 1'b1;
+    @(posedge clk);
+    #1 hit_taken = 1'b0;
+    lookup_block.pred.slots[0].kind = SqCfiJump;
+    #1;
+    checks++;
+    if (last_idx !== sq_ftq_idx_t'(8) || last_fits !== 1'b1 || last_redirect.valid !== 1'b1 ||
+        last_redirect.end_offset !== sq_hw_t'(2) || last_redirect.taken !== 1'b1)
+      fail($sformatf("call as a jump at S2: index %0d, fits %b, redirect %b, end %0d", last_idx,
+                     last_fits, last_redirect.valid, last_redirect.end_offset));
+    pc = packet_pc(8, 0);
+
     // A line that ends before the checked end misses
     pc = packet_pc(10, 0);
     fill(5, pc, PpnA, 0, 1'b0, 3, 2, branch_at(2));
@@ -363,6 +476,30 @@ module tb;
     lookup(pc, PpnA, 1'b0, 5, 2, 1'b1, sq_target_expand(pc, '{lo: '0, carry: SqCarrySame}),
            branch_at(2));
     expect_hit("line as long as the block", 5, 0, 3, 1'b0);
+
+    // A back-end redirect target serves the short line to its end and leaves the rest from
+    // halfword 3 with its own prediction
+    partial_ok = 1'b1;
+    lookup(pc, PpnA, 1'b0, 5, Halfwords - 1, 1'b0, packet_pc(11, 0), branch_at(2));
+    expect_hit("redirect target on a short line", 5, 0, 3, 1'b0);
+    checks++;
+    if (hit_partial !== 1'b1 || hit_rest.ftq_idx !== sq_ftq_idx_t'(5) ||
+        hit_rest.start_pc !== packet_pc(10, 3) || hit_rest.next_pc !== packet_pc(11, 0) ||
+        hit_rest.pred.taken !== 1'b0 || hit_rest.pred.end_offset !== sq_hw_t'(Halfwords - 1))
+      fail($sformatf("short line: partial %b, rest %0d from %h to %h, taken %b, end %0d",
+                     hit_partial, hit_rest.ftq_idx, hit_rest.start_pc, hit_rest.next_pc,
+                     hit_rest.pred.taken, hit_rest.pred.end_offset));
+    partial_ok = 1'b0;
+
+    // Any other block misses there, and the short line goes so that the longer one is built
+    lookup(pc, PpnA, 1'b0, 5, Halfwords - 1, 1'b0, packet_pc(11, 0), branch_at(2));
+    expect_miss("short line, not a redirect target");
+    miss_taken = 1'b1;
+    @(posedge clk);
+    #1 miss_taken = 1'b0;
+    lookup(pc, PpnA, 1'b0, 5, 2, 1'b1, sq_target_expand(pc, '{lo: '0, carry: SqCarrySame}),
+           branch_at(2));
+    expect_miss("short line removed by the miss");
 
     // Eviction of the cache line of block 1 (way 0) removes it and leaves block 2 (way 1)
     evict_valid = 1'b1;
@@ -392,6 +529,27 @@ module tb;
     lookup(pc, PpnA, 1'b0, 6, Halfwords - 1, 1'b0, packet_pc(13, 0));
     expect_miss("fill cancelled by an eviction");
 
+    // A block at a cache line start whose edge instruction began in the line before is built,
+    // and an eviction of any way of that line's set removes it
+    pc = packet_pc(20, 0);
+    fill(10, pc, PpnA, 3, 1'b1, 2, Halfwords - 1, no_cfi());
+    lookup(pc, PpnA, 1'b1, 10, Halfwords - 1, 1'b0, packet_pc(21, 0));
+    expect_hit("edge instruction from the line before", 10, -1, 2, 1'b0);
+    evict_valid = 1'b1;
+    evict_set = IcSetBits'(pc[$clog2(Cfg.IcacheLineBytes)+:IcSetBits] - 1'b1);
+    evict_way = 2'd1;
+    @(posedge clk);
+    #1 evict_valid = 1'b0;
+    lookup(pc, PpnA, 1'b1, 10, Halfwords - 1, 1'b0, packet_pc(21, 0));
+    expect_miss("line before evicted");
+
+    // Not built when an eviction came after its first half was read
+    blk_edge_ok = 1'b0;
+    fill(10, pc, PpnA, 3, 1'b1, 2, Halfwords - 1, no_cfi());
+    blk_edge_ok = 1'b1;
+    lookup(pc, PpnA, 1'b1, 10, Halfwords - 1, 1'b0, packet_pc(21, 0));
+    expect_miss("first half read before an eviction");
+
     // fence.i clears everything, and nothing fills until a back-end redirect
     fence_i = 1'b1;
     @(posedge clk);
@@ -416,7 +574,7 @@ module tb;
     enable = 1'b1;
 
     $display("tb_uopc %s: %0d checks, %0d errors", Small ? "small" : "large", checks, errors);
-    if (errors != 0 || checks < 22) $fatal(1, "tb_uopc FAILED");
+    if (errors != 0 || checks < 55) $fatal(1, "tb_uopc FAILED");
     $display("tb_uopc PASSED");
     $finish;
   end
