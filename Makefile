@@ -47,8 +47,10 @@ test:
 	results="$(BUILD_DIR)/unit/results.txt $(BUILD_DIR)/dv/results.txt $(BUILD_DIR)/dv-team/results.txt"; \
 	passed=$$(cat $$results | grep -c '^PASS'); \
 	failed=$$(cat $$results | grep -c '^FAIL'); \
+	known=$$(cat $$results | grep -c '^KNOWN'); \
 	echo "measured targets:"; cat $(BUILD_DIR)/dv/measures.txt; \
-	echo "$$passed passed, $$failed failed"; \
+	grep -h '^KNOWN' $$results || true; \
+	echo "$$passed passed, $$failed failed, $$known known to fail"; \
 	exit $$status
 
 # Line and branch coverage of rtl/ and the corner cases, from the runs of make test. Below the

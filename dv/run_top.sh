@@ -64,9 +64,18 @@ awk '{ print $1 }' <<<"$rows" | xargs -P "$jobs" -I{} sh -c \
   "if timeout 900 make --no-print-directory -f dv/dv.mk $run_target TEST={} DV_OUT='$dvout' >'$out/{}.log' 2>&1; \
    then echo 'PASS {}'; else echo 'FAIL {}'; fi" | sort >"$out/results.txt"
 
+# A row tagged +known_issue fails for a reason in the known-issues list; it is reported as KNOWN and
+# does not fail the run, and a pass is reported so that the tag can be removed
+known=$(awk '!/^#/ && NF >= 4 { for (i = 5; i <= NF; i++) if ($i == "+known_issue") print $1 }' "$list")
+for name in $known; do
+  sed -i -e "s/^FAIL $name\$/KNOWN $name (failing, see the known issues)/" \
+    -e "s/^PASS $name\$/PASS $name (tagged +known_issue, which can now be removed)/" "$out/results.txt"
+done
+
 cat "$out/results.txt"
 grep -h '^MEASURE' "$out"/*.log 2>/dev/null | sort -u >"$out/measures.txt"
 passed=$(grep -c '^PASS' "$out/results.txt")
 failed=$(grep -c '^FAIL' "$out/results.txt")
-echo "top: $passed passed, $failed failed"
+known_failing=$(grep -c '^KNOWN' "$out/results.txt")
+echo "top: $passed passed, $failed failed, $known_failing known to fail"
 [ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]

@@ -37,7 +37,7 @@ def read_results(path):
     with open(path) as handle:
         for text in handle:
             fields = text.split()
-            if len(fields) >= 2 and fields[0] in ("PASS", "FAIL"):
+            if len(fields) >= 2 and fields[0] in ("PASS", "FAIL", "KNOWN"):
                 results[fields[1]] = fields[0]
     return results
 
@@ -50,7 +50,9 @@ def check_runs(kind, names, results, data_of, newest_source):
         data = data_of(name)
         if status is None:
             problems.append(f"{kind} {name}: not in the results")
-        elif status != "PASS":
+        elif status == "KNOWN" and not os.path.isfile(data):
+            print(f"coverage: {kind} {name} fails as a known issue and left no data")
+        elif status not in ("PASS", "KNOWN"):
             problems.append(f"{kind} {name}: failed")
         elif not os.path.isfile(data):
             problems.append(f"{kind} {name}: no coverage data ({data}), which make test leaves "
@@ -227,7 +229,8 @@ def main():
                            top_data, newest)
     if problems:
         raise CoverageError("\n".join(problems))
-    data = [unit_data(name) for name in units] + [top_data(name) for name in top_dirs]
+    data = [path for path in [unit_data(name) for name in units] +
+            [top_data(name) for name in top_dirs] if os.path.isfile(path)]
 
     # Merge with the simulator's own tool
     merged = os.path.join(out, "merged.dat")
