@@ -321,7 +321,8 @@ read uses one bank per array per cycle. After reset every array is cleared by a 
 writes, and until the sweep ends the BPU predicts fall-through.
 
 The FTQ sends one update per committed block, in commit order, at most one per cycle. An update that
-would change nothing, judged from the prediction-time values in the block's metadata, is not sent.
+would change nothing, judged from the prediction-time values in the block's metadata (for the
+bimodal arrays also from the write counts given below), is not sent.
 The rest enter a small queue per array. A queued update is a read-modify-write of one row, or a
 plain write where the row holds one entry and the update has all of it. It issues in a cycle in
 which prediction does not read its bank. Updates to different rows issue out of order and updates
@@ -351,7 +352,26 @@ block's end. The entry is
 built from the pre-decode summary, with indirect targets from the committed next PC, into the hit
 way or a pseudo-random victim. The bimodal arrays take one update for each conditional branch that
 the block executed (slot offset at or before its end), unless the captured P and H already equal
-the outcome. The micro-BTB counters follow the same rule.
+the outcome and no counted update of the branch's bucket (below) can have landed after the block's
+read. The micro-BTB counters, which are flops, train on the same executed branches with no filter.
+
+About 48 blocks are in flight between a block's prediction and its commit, so the captured P and H
+of a loop branch are often older than the last update of that counter. Take a loop exit that
+writes H to 0: the taken updates of the next pass were predicted before that write, captured
+P = H = 1, and would all be skipped, leaving the counter weak and the next exit flipping P. The
+bimodal predictor therefore counts the updates that change a counter. A branch update is counted
+when the captured P and H differ from the outcome or were not captured. Counts are kept per
+bucket, 64 in all (32 small). A bucket is named by the two bank bits and by the low row bits, as
+many as the position has (four, three small), XOR the halfword position with its bit order reversed.
+Each bucket has two counts modulo 8. ``queued`` moves when a counted update enters the queue and
+``written`` when that update is written. A block captures, for each slot, the ``written`` count
+of the slot's bucket as its row read saw it (S1 for the read made in S0). At commit a branch is
+stale when the ``queued`` count of its bucket differs from the captured one, and then it is sent
+even if the captured P and H equal the outcome. A branch sent only because it is stale is not
+counted, so that the resends of a loop running ahead of its commits do not keep each other going.
+Because the bucket takes the position, the branches of one packet mostly keep buckets of their own,
+so an alternating branch does not mark its neighbours stale. A count that wraps by exactly eight can
+still let a stale branch be skipped, which costs training but never correctness.
 
 Fetch target queue
 ------------------

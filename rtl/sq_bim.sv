@@ -3,7 +3,10 @@
 // bits. A prediction reads P and H of one row in S0. A commit update that would change a counter
 // waits in a queue shared by the banks, reads both rows when its bank is free, and writes H (and P
 // when a bit of P flips) in a later free cycle, with every bank serving an update of its own in the
-// same cycle. A reset sweep clears every counter to strongly not-taken.
+// same cycle. A reset sweep clears every counter to strongly not-taken. Updates that the captured
+// counters say will change something are counted per bucket of row and position, once when queued
+// and once when written, so that the filter can tell whether a block's captured P and H may have
+// gone stale while it was in flight.
 module sq_bim
   import sq_pkg::*;
 #(
@@ -20,6 +23,10 @@ module sq_bim
     output logic      [Cfg.FetchBytes/2-1:0] resp_p_o,
     output logic      [Cfg.FetchBytes/2-1:0] resp_h_o,
 
+    // Write counts of the slots' buckets (S1), taken with the final slot offsets
+    input  sq_hw_t [1:0]                        resp_offset_i,
+    output logic   [1:0][BimWriteCountBits-1:0] resp_writes_o,
+
     // Commit update
     input  sq_pred_update_t update_i,
     output logic            drop_o,
@@ -34,6 +41,10 @@ module sq_bim
   localparam int unsigned BankBits = $clog2(Banks);
   localparam int unsigned RowBits = IndexBits - BankBits;
   localparam int unsigned Rows = Cfg.BimRows / Banks;
+  localparam int unsigned HwIdxBits = $clog2(Halfwords);
+  localparam int unsigned HashBits = HwIdxBits;
+  localparam int unsigned BucketBits = BankBits + HashBits;
+  localparam int unsigned Buckets = 1 << BucketBits;
 
   typedef logic [Halfwords-1:0] counter_row_t;
 
@@ -46,15 +57,43 @@ module sq_bim
 
   typedef bim_branch_t [1:0] bim_branch_pair_t;
 
+  // Branches of a counted update, kept through the row read for the written count
   typedef struct packed {
+    logic   valid;
+    sq_hw_t offset;
+  } bim_counted_t;
+
+  typedef bim_counted_t [1:0] bim_counted_pair_t;
+
+  typedef struct packed {
+    bim_counted_pair_t counted;
+    bim_branch_pair_t  branches;
+  } bim_update_t;
+
+  typedef struct packed {
+    bim_counted_pair_t counted;
     logic p_write;
     counter_row_t p;
     counter_row_t h;
   } bim_row_write_t;
 
-  localparam int unsigned BranchPairBits = $bits(bim_branch_pair_t);
+  localparam int unsigned UpdateBits = $bits(bim_update_t);
   localparam int unsigned RowWriteBits = $bits(bim_row_write_t);
-  localparam int unsigned DataBits = (RowWriteBits > BranchPairBits) ? RowWriteBits : BranchPairBits;
+  localparam int unsigned DataBits = (RowWriteBits > UpdateBits) ? RowWriteBits : UpdateBits;
+
+  typedef logic [BimWriteCountBits-1:0] write_count_t;
+
+  // Bucket of a branch: bank, and low row bits with the position reversed into them, so that the
+  // branches of a short loop land in buckets of their own
+  function automatic logic [BucketBits-1:0] bucket_of(
+      input logic [BankBits-1:0] bank, input logic [HashBits-1:0] row, input sq_hw_t offset);
+    logic [HashBits-1:0] hash;
+    hash = row;
+    for (int unsigned bit_idx = 0; bit_idx < HwIdxBits; bit_idx++) begin
+      hash[HashBits-1-bit_idx] = hash[HashBits-1-bit_idx] ^ offset[bit_idx];
+    end
+    return {hash, bank};
+  endfunction
 
   // Reset sweep, walked by the update queue
   logic sweep;
@@ -62,28 +101,49 @@ module sq_bim
 
   assign busy_o = sweep;
 
-  // No-change filter: skip a branch whose counter was strong in its outcome at prediction time.
-  // Branches behind the block end are skipped too. The summary runs to the packet end, and such a
-  // branch would be trained not-taken against the block of the same packet that really runs it.
-  bim_branch_pair_t update_branch;
+  // Write counts per bucket, of counted updates queued and written
+  write_count_t [Buckets-1:0] queued_q;
+  write_count_t [Buckets-1:0] written_q;
+  logic [BankBits-1:0] update_bank;
+  logic [RowBits-1:0] update_row;
+  logic [1:0][BucketBits-1:0] update_bucket;
+
+  assign update_bank = update_i.pc[PacketBits+:BankBits];
+  assign update_row  = update_i.pc[PacketBits+BankBits+:RowBits];
+
+  // No-change filter: skip a branch whose counter was strong in its outcome at prediction time,
+  // unless a counted update of its bucket was queued after the prediction read or was still
+  // unwritten at it. Such a branch is sent but not counted, so that the resends of a loop that
+  // runs ahead of its commits do not keep each other going. Branches behind the block end are
+  // skipped too. The summary runs to the packet end, and such a branch would be trained not-taken
+  // against the block of the same packet that really runs it.
+  bim_update_t update_entry;
   logic update_send;
 
   always_comb begin
     for (int unsigned slot = 0; slot < 2; slot++) begin
       logic executed;
+      logic branch;
       logic captured;
       logic settled;
+      logic stale;
+      update_bucket[slot] =
+          bucket_of(update_bank, update_row[HashBits-1:0], update_i.pd.cfi[slot].offset);
       executed = update_i.pd.cfi[slot].offset <= update_i.end_offset;
+      branch = update_i.pd.cfi[slot].valid && update_i.pd.cfi[slot].kind == SqCfiBranch && executed;
       captured = update_i.pred_slots[slot].valid && update_i.meta.bim.valid[slot] &&
           update_i.pred_slots[slot].offset == update_i.pd.cfi[slot].offset;
       settled = update_i.meta.bim.p[slot] == update_i.br_taken[slot] &&
           update_i.meta.bim.h[slot] == update_i.br_taken[slot];
-      update_branch[slot].valid = update_i.pd.cfi[slot].valid &&
-          update_i.pd.cfi[slot].kind == SqCfiBranch && executed && !(captured && settled);
-      update_branch[slot].offset = update_i.pd.cfi[slot].offset;
-      update_branch[slot].taken = update_i.br_taken[slot];
+      stale = queued_q[update_bucket[slot]] != update_i.meta.bim.writes[slot];
+      update_entry.branches[slot].valid = branch && !(captured && settled && !stale);
+      update_entry.branches[slot].offset = update_i.pd.cfi[slot].offset;
+      update_entry.branches[slot].taken = update_i.br_taken[slot];
+      update_entry.counted[slot].valid = branch && !(captured && settled);
+      update_entry.counted[slot].offset = update_i.pd.cfi[slot].offset;
     end
-    update_send = update_i.valid && (update_branch[0].valid || update_branch[1].valid);
+    update_send = update_i.valid &&
+        (update_entry.branches[0].valid || update_entry.branches[1].valid);
   end
 
   // Update queue
@@ -113,9 +173,9 @@ module sq_bim
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .push_valid_i (update_send),
-      .push_bank_i  (update_i.pc[PacketBits+:BankBits]),
-      .push_row_i   (update_i.pc[PacketBits+BankBits+:RowBits]),
-      .push_data_i  (DataBits'(update_branch)),
+      .push_bank_i  (update_bank),
+      .push_row_i   (update_row),
+      .push_data_i  (DataBits'(update_entry)),
       .push_drop_o  (queue_drop),
       .pred_valid_i (pred_read),
       .pred_bank_i  (pred_bank),
@@ -139,6 +199,7 @@ module sq_bim
   counter_row_t [Banks-1:0] h_rdata;
   logic [Banks-1:0] bank_pred_read;
   logic [Banks-1:0] bank_update;
+  bim_counted_pair_t [Banks-1:0] bank_written;
 
   assign bank_update = issue_valid;
 
@@ -153,6 +214,7 @@ module sq_bim
     assign bank_pred_read[bank] = pred_read && pred_bank == BankBits'(bank);
     assign addr = sweep ? sweep_row : (bank_update[bank] ? issue_row[bank] : pred_row);
     assign write = sweep || (bank_update[bank] && issue_write[bank]);
+    assign bank_written[bank] = (bank_update[bank] && issue_write[bank]) ? row_write.counted : '0;
     assign h_req = sweep || bank_pred_read[bank] || bank_update[bank];
     assign p_req = sweep || bank_pred_read[bank] ||
         (bank_update[bank] && (!issue_write[bank] || row_write.p_write));
@@ -182,11 +244,14 @@ module sq_bim
     );
 
     // Counter update on the row read in the previous cycle
+    bim_update_t      rmw_update;
     bim_branch_pair_t rmw_branch;
     bim_row_write_t   rmw_row_write;
 
     always_comb begin
-      rmw_branch = bim_branch_pair_t'(rmw_data[bank][BranchPairBits-1:0]);
+      rmw_update = bim_update_t'(rmw_data[bank][UpdateBits-1:0]);
+      rmw_branch = rmw_update.branches;
+      rmw_row_write.counted = rmw_update.counted;
       rmw_row_write.p = p_rdata[bank];
       rmw_row_write.h = h_rdata[bank];
       for (int unsigned slot = 0; slot < 2; slot++) begin
@@ -208,9 +273,45 @@ module sq_bim
     end
   end
 
+  // Bucket counts. Two branches of one update can share a bucket, so each count can move by two
+  // in a cycle.
+  logic queue_push;
+
+  assign queue_push = update_send && !queue_drop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q  <= '0;
+      written_q <= '0;
+    end else begin
+      for (int unsigned bucket = 0; bucket < Buckets; bucket++) begin
+        write_count_t queued_add;
+        write_count_t written_add;
+        queued_add  = '0;
+        written_add = '0;
+        for (int unsigned slot = 0; slot < 2; slot++) begin
+          if (queue_push && update_entry.counted[slot].valid &&
+              update_bucket[slot] == BucketBits'(bucket)) begin
+            queued_add = queued_add + 1'b1;
+          end
+          if (bank_written[bucket%Banks][slot].valid && bucket_of(
+                  BankBits'(bucket % Banks),
+                  issue_row[bucket%Banks][HashBits-1:0],
+                  bank_written[bucket%Banks][slot].offset
+              ) == BucketBits'(bucket)) begin
+            written_add = written_add + 1'b1;
+          end
+        end
+        queued_q[bucket]  <= queued_q[bucket] + queued_add;
+        written_q[bucket] <= written_q[bucket] + written_add;
+      end
+    end
+  end
+
   // S1
   logic resp_valid_q;
   logic [BankBits-1:0] resp_bank_q;
+  logic [HashBits-1:0] resp_row_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -221,12 +322,22 @@ module sq_bim
   end
 
   always_ff @(posedge clk_i) begin
-    if (pred_read) resp_bank_q <= pred_bank;
+    if (pred_read) begin
+      resp_bank_q <= pred_bank;
+      resp_row_q  <= pred_row[HashBits-1:0];
+    end
   end
 
   assign resp_valid_o = resp_valid_q;
   assign resp_p_o = resp_valid_q ? p_rdata[resp_bank_q] : '0;
   assign resp_h_o = resp_valid_q ? h_rdata[resp_bank_q] : '0;
+
+  // Writes issued in S0 went to other banks, so the S1 counts are those the row read saw
+  for (genvar slot = 0; slot < 2; slot++) begin : g_resp_writes
+    assign resp_writes_o[slot] = resp_valid_q ? written_q[bucket_of(
+        resp_bank_q, resp_row_q, resp_offset_i[slot]
+    )] : '0;
+  end
 
   // Assertions
   a_one_access_per_bank :
@@ -247,7 +358,7 @@ module sq_bim
 
     a_rmw_holds_branches :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        rmw_valid[bank] |-> rmw_data[bank][DataBits-1:BranchPairBits] == '0)
+        rmw_valid[bank] |-> rmw_data[bank][DataBits-1:UpdateBits] == '0)
     else $error("bimodal row read for an entry that holds no branches");
   end
 

@@ -318,6 +318,8 @@ module sq_bpu
   logic bim_resp_valid;
   logic [Halfwords-1:0] bim_resp_p;
   logic [Halfwords-1:0] bim_resp_h;
+  sq_hw_t [1:0] bim_resp_offset;
+  logic [1:0][BimWriteCountBits-1:0] bim_resp_writes;
   logic bim_drop;
   logic bim_busy;
 
@@ -342,18 +344,20 @@ module sq_bpu
   sq_bim #(
       .Cfg(Cfg)
   ) u_bim (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .enable_i    (bim_enable_i),
-      .req_valid_i (s0_fire),
-      .req_pc_i    (s0_pc),
-      .resp_valid_o(bim_resp_valid),
-      .resp_p_o    (bim_resp_p),
-      .resp_h_o    (bim_resp_h),
-      .update_i    (update_i),
-      .drop_o      (bim_drop),
-      .busy_o      (bim_busy),
-      .aged_o      (bim_aged)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .enable_i     (bim_enable_i),
+      .req_valid_i  (s0_fire),
+      .req_pc_i     (s0_pc),
+      .resp_valid_o (bim_resp_valid),
+      .resp_p_o     (bim_resp_p),
+      .resp_h_o     (bim_resp_h),
+      .resp_offset_i(bim_resp_offset),
+      .resp_writes_o(bim_resp_writes),
+      .update_i     (update_i),
+      .drop_o       (bim_drop),
+      .busy_o       (bim_busy),
+      .aged_o       (bim_aged)
   );
 
   // TAGE and indirect tables, read in S0 with the history before the block
@@ -603,6 +607,10 @@ module sq_bpu
   // S1: metadata for the FTQ
   sq_pred_meta_t final_meta;
 
+  for (genvar s = 0; s < 2; s++) begin : g_bim_resp_offset
+    assign bim_resp_offset[s] = final_pred.slots[s].offset;
+  end
+
   always_comb begin
     final_meta = '0;
     final_meta.btb.hit = btb_hit;
@@ -613,6 +621,7 @@ module sq_bpu
           bim_resp_p[final_pred.slots[s].offset[HwIdxBits-1:0]];
       final_meta.bim.h[s] = final_meta.bim.valid[s] &&
           bim_resp_h[final_pred.slots[s].offset[HwIdxBits-1:0]];
+      final_meta.bim.writes[s] = final_meta.bim.valid[s] ? bim_resp_writes[s] : '0;
     end
     final_meta.ubtb.hit = s1_ubtb_hit_q;
     final_meta.ubtb.index[UbtbIndexBits-1:0] = s1_ubtb_index_q;

@@ -29,6 +29,7 @@ package sq_pkg;
   localparam int unsigned IndCtrBits = 2;
   localparam int unsigned RasPtrBits = 5;
   localparam int unsigned TageAgeBits = 14;
+  localparam int unsigned BimWriteCountBits = 3;
 
   // Build configuration
   typedef struct packed {
@@ -317,6 +318,7 @@ package sq_pkg;
     logic [1:0] valid;
     logic [1:0] p;
     logic [1:0] h;
+    logic [1:0][BimWriteCountBits-1:0] writes;
   } sq_bim_meta_t;
 
   typedef struct packed {

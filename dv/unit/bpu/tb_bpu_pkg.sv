@@ -6,6 +6,7 @@ package tb_bpu_pkg;
   sq_btb_entry_t btb_table[sq_vaddr_t];
   logic [MaxFetchHalfwords-1:0] bim_p[sq_vaddr_t];
   logic [MaxFetchHalfwords-1:0] bim_h[sq_vaddr_t];
+  logic [MaxFetchHalfwords-1:0][BimWriteCountBits-1:0] bim_w[sq_vaddr_t];
 
   // TAGE directions (per BTB slot, where provided) and indirect targets, keyed by packet base
   logic [1:0] tage_provided[sq_vaddr_t];
@@ -174,6 +175,7 @@ package tb_bpu_pkg;
     sq_btb_entry_t entry;
     logic [MaxFetchHalfwords-1:0] p;
     logic [MaxFetchHalfwords-1:0] h;
+    logic [MaxFetchHalfwords-1:0][BimWriteCountBits-1:0] w;
     logic [1:0] provided;
     logic [1:0] tage_dir;
     bit taken;
@@ -188,6 +190,7 @@ package tb_bpu_pkg;
     way = hit ? way_of(base, fetch_bytes) : 2'b00;
     p = (bim_ok && bim_p.exists(base)) ? bim_p[base] : '0;
     h = (bim_ok && bim_h.exists(base)) ? bim_h[base] : '0;
+    w = (bim_ok && bim_w.exists(base)) ? bim_w[base] : '0;
     provided = (tage_ok && tage_provided.exists(base)) ? tage_provided[base] : 2'b00;
     tage_dir = (tage_ok && tage_taken.exists(base)) ? tage_taken[base] : 2'b00;
     count = 0;
@@ -223,6 +226,7 @@ package tb_bpu_pkg;
       bim_meta.valid[s] = bim_ok && pred.slots[s].valid;
       bim_meta.p[s] = bim_meta.valid[s] && p[pred.slots[s].offset];
       bim_meta.h[s] = bim_meta.valid[s] && h[pred.slots[s].offset];
+      bim_meta.writes[s] = bim_meta.valid[s] ? w[pred.slots[s].offset] : '0;
     end
   endfunction
 

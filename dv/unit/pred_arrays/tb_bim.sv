@@ -15,6 +15,8 @@ module tb_bim;
   localparam int unsigned Rows = Cfg.BimRows / Banks;
   localparam int unsigned Depth = Cfg.UpdQueueDepth;
   localparam int unsigned HoldLatency = Cfg.UpdMaxWait + 1;
+  localparam int unsigned HwIdxBits = $clog2(Halfwords);
+  localparam int unsigned HashBits = HwIdxBits;
 
   typedef logic [Halfwords-1:0] counter_row_t;
 
@@ -29,6 +31,8 @@ module tb_bim;
   logic resp_valid;
   counter_row_t resp_p;
   counter_row_t resp_h;
+  sq_hw_t [1:0] resp_offset;
+  logic [1:0][BimWriteCountBits-1:0] resp_writes;
   sq_pred_update_t update;
   logic drop;
   logic busy;
@@ -36,18 +40,20 @@ module tb_bim;
   sq_bim #(
       .Cfg(Cfg)
   ) dut (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .enable_i    (enable),
-      .req_valid_i (req_valid),
-      .req_pc_i    (req_pc),
-      .resp_valid_o(resp_valid),
-      .resp_p_o    (resp_p),
-      .resp_h_o    (resp_h),
-      .update_i    (update),
-      .drop_o      (drop),
-      .busy_o      (busy),
-      .aged_o      (aged)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .enable_i     (enable),
+      .req_valid_i  (req_valid),
+      .req_pc_i     (req_pc),
+      .resp_valid_o (resp_valid),
+      .resp_p_o     (resp_p),
+      .resp_h_o     (resp_h),
+      .resp_offset_i(resp_offset),
+      .resp_writes_o(resp_writes),
+      .update_i     (update),
+      .drop_o       (drop),
+      .busy_o       (busy),
+      .aged_o       (aged)
   );
 
   // Like the BPU, the testbench makes no prediction read while an update is aged
@@ -84,19 +90,26 @@ module tb_bim;
     logic [1:0]   valid;
     sq_hw_t [1:0] offset;
     logic [1:0]   taken;
+    logic [1:0]   counted;
   } exp_update_t;
+
+  typedef logic [BimWriteCountBits-1:0] write_count_t;
 
   typedef exp_update_t exp_queue_t[$];
 
   counter_row_t model_p[int];
   counter_row_t model_h[int];
   exp_queue_t pending[int];
+  write_count_t model_queued[int];
+  write_count_t model_written[int];
+  write_count_t exp_writes[Halfwords];
 
   int unsigned seed;
   int unsigned cycle;
   int unsigned errors;
   int unsigned sent;
   int unsigned filtered;
+  int unsigned resent;
   int unsigned landed;
   int unsigned p_flips;
   int unsigned dropped;
@@ -109,6 +122,25 @@ module tb_bim;
 
   function automatic int unsigned row_of(input sq_vaddr_t pc);
     return int'(pc[PacketBits+:IndexBits]);
+  endfunction
+
+  // Count bucket of a branch: the bank, and the low row bits with the position bits reversed
+  // into them
+  function automatic int unsigned bucket_of(input int unsigned row, input int unsigned offset);
+    int unsigned hash;
+    hash = (row / Banks) % (1 << HashBits);
+    for (int unsigned bit_idx = 0; bit_idx < HwIdxBits; bit_idx++) begin
+      if (offset[bit_idx]) hash = hash ^ (1 << (HashBits - 1 - bit_idx));
+    end
+    return hash * Banks + row % Banks;
+  endfunction
+
+  function automatic write_count_t get_queued(input int unsigned bucket);
+    return model_queued.exists(int'(bucket)) ? model_queued[int'(bucket)] : '0;
+  endfunction
+
+  function automatic write_count_t get_written(input int unsigned bucket);
+    return model_written.exists(int'(bucket)) ? model_written[int'(bucket)] : '0;
   endfunction
 
   function automatic counter_row_t get_p(input int unsigned row);
@@ -131,23 +163,43 @@ module tb_bim;
     $error("cycle %0d: %s", cycle, msg);
   endtask
 
-  // Filter: a branch is left out when its counter already sat strongly on the outcome, or when it
-  // lies behind the block end
+  // Filter: a branch is left out when its counter already sat strongly on the outcome and no
+  // counted update of its bucket was queued since or unwritten at the read, or when it lies behind
+  // the block end. Counted branches are those that the captured counters say will change.
   function automatic exp_update_t ref_update(input sq_pred_update_t upd);
     exp_update_t result;
     for (int slot = 0; slot < 2; slot++) begin
       logic captured;
+      logic settled;
+      logic branch;
+      logic stale;
       captured = upd.meta.bim.valid[slot] && upd.pred_slots[slot].valid &&
           upd.pred_slots[slot].offset == upd.pd.cfi[slot].offset;
-      result.valid[slot] = upd.valid && upd.pd.cfi[slot].valid && upd.pd.cfi[slot].kind == SqCfiBranch &&
-          upd.pd.cfi[slot].offset <= upd.end_offset &&
-          !(captured && upd.meta.bim.p[slot] == upd.br_taken[slot] &&
-            upd.meta.bim.h[slot] == upd.br_taken[slot]);
+      settled = upd.meta.bim.p[slot] == upd.br_taken[slot] &&
+          upd.meta.bim.h[slot] == upd.br_taken[slot];
+      branch = upd.valid && upd.pd.cfi[slot].valid && upd.pd.cfi[slot].kind == SqCfiBranch &&
+          upd.pd.cfi[slot].offset <= upd.end_offset;
+      stale = get_queued(bucket_of(row_of(upd.pc), int'(upd.pd.cfi[slot].offset))) !=
+          upd.meta.bim.writes[slot];
+      result.valid[slot] = branch && !(captured && settled && !stale);
+      result.counted[slot] = branch && !(captured && settled);
       result.offset[slot] = upd.pd.cfi[slot].offset;
       result.taken[slot] = upd.br_taken[slot];
     end
     return result;
   endfunction
+
+  task automatic count_branches(input exp_update_t upd, input int unsigned row,
+                                input logic written);
+    for (int slot = 0; slot < 2; slot++) begin
+      if (upd.counted[slot]) begin
+        int unsigned bucket;
+        bucket = bucket_of(row, int'(upd.offset[slot]));
+        if (written) model_written[int'(bucket)] = get_written(bucket) + 1'b1;
+        else model_queued[int'(bucket)] = get_queued(bucket) + 1'b1;
+      end
+    end
+  endtask
 
   // Split counter: H takes the outcome, P follows a wrong outcome on a weak counter
   task automatic apply(input exp_update_t upd, inout counter_row_t p, inout counter_row_t h);
@@ -218,6 +270,9 @@ module tb_bim;
       upd.meta.bim.valid[slot] = $urandom_range(7) != 0;
       upd.meta.bim.p[slot] = ($urandom_range(7) != 0) ? p[offset] : 1'($urandom);
       upd.meta.bim.h[slot] = ($urandom_range(7) != 0) ? h[offset] : 1'($urandom);
+      // Mostly no counted update since the read, so that the filter skips some branches
+      upd.meta.bim.writes[slot] = ($urandom_range(3) != 0) ?
+          get_queued(bucket_of(row_of(upd.pc), offset)) : write_count_t'($urandom);
       offset++;
     end
     if (force_send) begin
@@ -247,6 +302,8 @@ module tb_bim;
       model_p.delete();
       model_h.delete();
       pending.delete();
+      model_queued.delete();
+      model_written.delete();
       exp_valid = 1'b0;
       exp_read = 1'b0;
       sweep_seen = 1'b0;
@@ -258,11 +315,22 @@ module tb_bim;
         fail($sformatf("resp_valid %b, expected %b", resp_valid, exp_valid));
       end else if (exp_valid) begin
         checked_reads++;
+        for (int slot = 0; slot < 2; slot++) begin
+          if (resp_writes[slot] !== exp_writes[resp_offset[slot]]) begin
+            fail($sformatf(
+                 "slot %0d write count %0d at offset %0d, expected %0d",
+                 slot,
+                 resp_writes[slot],
+                 resp_offset[slot],
+                 exp_writes[resp_offset[slot]]
+                 ));
+          end
+        end
         taken_bits_seen += $countones(resp_p);
         if (resp_p !== exp_p || resp_h !== exp_h) begin
           fail($sformatf("read P %b H %b, expected P %b H %b", resp_p, resp_h, exp_p, exp_h));
         end
-      end else if (resp_p != '0 || resp_h != '0) begin
+      end else if (resp_p != '0 || resp_h != '0 || resp_writes != '0) begin
         fail("counter bits without a response");
       end
 
@@ -315,6 +383,7 @@ module tb_bim;
               end
               model_p[int'(row)] = p;
               model_h[int'(row)] = h;
+              count_branches(expected, row, 1'b1);
               landed++;
               land_log.push_back(cycle);
             end
@@ -335,6 +404,9 @@ module tb_bim;
       end
       exp_p = get_p(row_of(req_pc));
       exp_h = get_h(row_of(req_pc));
+      for (int unsigned pos = 0; pos < Halfwords; pos++) begin
+        exp_writes[pos] = get_written(bucket_of(row_of(req_pc), pos));
+      end
 
       // Update of this cycle
       if (update.valid) begin
@@ -345,11 +417,13 @@ module tb_bim;
           filtered++;
         end else begin
           sent++;
+          if ((expected.valid & ~expected.counted) != '0) resent++;
           if (drop) begin
             dropped++;
           end else begin
             if (busy) fail("update accepted during the sweep");
             pending[row_of(update.pc)].push_back(expected);
+            count_branches(expected, row_of(update.pc), 1'b0);
           end
         end
       end else if (drop) begin
@@ -367,6 +441,8 @@ module tb_bim;
   task automatic step();
     @(posedge clk);
     #1;
+    for (int slot = 0; slot < 2; slot++)
+      resp_offset[slot] = sq_hw_t'($urandom_range(Halfwords - 1));
   endtask
 
   task automatic do_reset(input int unsigned cycles);
@@ -681,10 +757,11 @@ module tb_bim;
     read_all();
 
     $display(
-        "tb_bim: small %0d, %0d updates sent, %0d filtered, %0d landed (%0d with P flips), %0d dropped, %0d reads checked (%0d P bits set), %0d held",
-        Small, sent, filtered, landed, p_flips, dropped, checked_reads, taken_bits_seen, held);
-    if (errors != 0 || landed == 0 || p_flips == 0 || filtered == 0 || taken_bits_seen == 0 ||
-        held == 0) begin
+        "tb_bim: small %0d, %0d updates sent (%0d for a stale count), %0d filtered, %0d landed (%0d with P flips), %0d dropped, %0d reads checked (%0d P bits set), %0d held",
+        Small, sent, resent, filtered, landed, p_flips, dropped, checked_reads, taken_bits_seen,
+        held);
+    if (errors != 0 || landed == 0 || p_flips == 0 || filtered == 0 || resent == 0 ||
+        taken_bits_seen == 0 || held == 0) begin
       $error("tb_bim FAILED with %0d errors", errors);
       $fatal(1);
     end
