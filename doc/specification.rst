@@ -562,8 +562,10 @@ Redirects
 ---------
 
 The arbiter ranks the back end first, then pre-decode, then the S2 override, and broadcasts one
-winner per cycle to the FTQ and every fetch stage. A back-end redirect always names a block older
-than anything in the fetch pipeline, so it always wins.
+winner per cycle to the FTQ and every fetch stage. A back-end redirect names a block that has
+delivered micro-ops, so it always wins. Every block in the fetch pipeline is younger than the named
+block, except the rest of a micro-op cache hit, which belongs to the block it completes and can be
+the named block itself.
 
 .. list-table::
    :header-rows: 1
@@ -573,18 +575,31 @@ than anything in the fetch pipeline, so it always wins.
      - what each stage drops
    * - back end
      - every block younger than ``k``; in F3, F4 and the queue also the instructions of ``k`` after
-       the named offset (Mispredict, Restart) or from it on (Replay, Trap)
+       the named offset (Mispredict, Restart) or from it on (Replay, Trap); the rest of ``k`` in
+       the register in front of F0, F0, F1 and the F2 register
    * - pre-decode
      - every block younger than ``k`` in S0 to S2, F0, F1 and F2; block ``k`` continues in F3 with
        its new end
    * - override
      - block ``k`` and everything younger, in S0, S1 and every fetch stage, except that a block
-       ``k`` in the F2 register stays there with the final prediction
+       ``k`` in the F2 register stays there with the final prediction, and a hit of ``k`` that
+       waits in the queue keeps its micro-ops up to the S2-checked end, while the rest of ``k`` is
+       cancelled or replaced (see "Ordering and the S2 result")
 
 Redirect penalties are counted from the clock edge that samples a back-end redirect to the edge
 that transfers the first correct micro-op, with the back end ready. The target is in S0 and F0 in
 cycle 1, F1 in cycle 2, F2 in 3, F3 in 4, F4 in 5, and the micro-op is on the port in cycle 6.
 A pre-decode redirect costs one cycle more than its stage suggests, because it is registered.
+
+The target of a back-end redirect is the first block that F0 takes from the FTQ after the redirect.
+A hold of S0 only delays it. When an override fetches the target again, the block that comes back
+is no longer a target, so it cannot make a partial hit of the micro-op cache.
+
+The redirect of a micro-op cache hit's check goes to the arbiter in the cycle in which S2 reports
+the block. When S2 overrides the block in that cycle, the override wins and the check's redirect is
+dropped, because the block is then checked again against the final prediction or fetched again.
+When S2 does not override it, the pre-decode redirect goes out, and the FTQ entry takes S2's
+metadata and the redirect's end and direction.
 
 When S2 finishes a block that sits in the F2 register, the block takes S2's prediction there. If
 S2 overrides it, the override keeps the block (the broadcast's ``keep`` bit), squashes only the
@@ -707,7 +722,8 @@ A lookup hits when all of the following hold:
 
 - the micro-op cache is enabled (CTRL bit 6),
 - the translation of the block succeeded with execute permission,
-- a first line in the set has a matching tag, and its second line matches too if it has one,
+- a first line in the set has a matching tag, and its second line matches too if it has one
+  (when several do, the one in the lowest way is used),
 - the line's end offset is at or beyond the end that the pre-decode check gives for the block's
   current prediction (described below), or the block is the target of a back-end redirect.
 
@@ -716,6 +732,12 @@ served up to the line's end, and the rest of the block is fetched after it (see 
 below). Any other block misses on a line that is too short. As it leaves F1, that line (with its
 second line, if it has one) loses its valid bit, so that the longer line which the block now builds
 is the one found next time. The longer line serves every prediction that the short one served.
+
+Two copies of a block can be installed when the block is looked up again before the fill of its
+first pass is written, for example in a two-block loop whose first block ends on a branch that
+alternates. A lookup that finds more than one first line with the block's tag uses the one in the
+lowest way, and the others lose their valid bits with their second lines in the same cycle. The
+way mux selects one line, so two copies never mix.
 
 F1 decides only when the F2 register is empty, because the pending state of the block settles when
 the block before it leaves F2. Until then the block stays in F1 and both caches are read again
@@ -747,10 +769,11 @@ A hit delivers the micro-ops whose last halfword is at or before the checked end
 0 with the second line behind the first. In the same cycle the summary is written to the block's
 FTQ entry, and the pending half is set from the line: it is pending after the block when the
 checked end is the packet's last halfword, not taken, and the line holds a trailing first half. The
-pending state that the hit replaced is kept, and an S2 override of the block restores it before the
-block is fetched again. For example, a block at 0x8000_00c0 that ends in a trailing first half at
-0x8000_00de lets the next block at 0x8000_00e0 hit only a line whose tag says it began with a
-pending half, and its first micro-op then has offset -1.
+pending state that the hit replaced is kept, and an S2 override that fetches the block again
+restores it. An override that keeps the block does not (see below). For example, a block at
+0x8000_00c0 that ends in a trailing first half at 0x8000_00de lets the next block at 0x8000_00e0
+hit only a line whose tag says it began with a pending half, and its first micro-op then has
+offset -1.
 
 Ordering and the S2 result
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -759,11 +782,19 @@ A block from the micro-op cache never passes an older block. It leaves F1 only w
 hold nothing, and the queue receives either the hit or the F4 row in a cycle, never both.
 
 Micro-ops of a block leave the queue only after the block's S2 result. S2 follows allocation by
-exactly two cycles and never stalls, so the queue tracks the last block that S2 reported or a
-redirect named, and a block written from a hit waits when it is one of the two blocks after it.
-Such a block stays at the tail of the queue and does not enter the head row until S2 reports it or
-a redirect names it. Two blocks can wait at once. A hit of a block that the FTQ bypassed to F0 is
-written at the end of F1 and released by S2 in the next cycle.
+exactly two cycles and never stalls, and a block reaches F1 no earlier than the cycle after its
+allocation, when it is in S1. So only a hit of the block in S1 can arrive before its S2 result, and
+that happens when the FTQ bypassed the block to F0 in the cycle it was allocated. The queue keeps
+the index of the block allocated in the previous cycle. A hit row of that block, written in a cycle
+without a redirect, stays at the tail of the queue and does not enter the head row until S2 reports
+it or a redirect names or removes it, which is in the next cycle. A hit row never waits longer. A
+block that S2 reported earlier is released at once, however far the predictor has run ahead.
+
+The queue does not compare a hit with the last index that S2 reported. While the oldest block waits
+for a refill, the predictor can fill the FTQ, and the last report then lies a whole queue ahead of
+the block, where the index wraps around to just before it. For example, with 48 entries, block
+``k`` that hits after S2 reported ``k+46`` would look like the block after next, and would wait
+for a report that never comes.
 
 A hit row is always written into the queue body, never straight into the head row, even when S2
 has already reported the block. Its micro-ops can enter the head row in the cycle after the write
@@ -772,22 +803,41 @@ the read pointer. Rows from F4 still go straight into an empty head row.
 
 The micro-op cache keeps the last hit's FTQ index, start PC, summary and the end it was served
 with. When S2 overrides a block that waits in the queue and is that last hit, the summary is
-checked again against the final prediction and the override's target. The override keeps the
-block (the broadcast's ``keep`` bit), so the FTQ moves on past it, the served micro-ops are
-released by the override, and a mismatch against the summary raises a pre-decode redirect in the
-next cycle. When the end moved, the pending half after the block is cleared.
+checked again against the final prediction and the override's target, exactly as in F1. We call
+the final end of this check the S2-checked end. It can differ from S2's predicted end, for example
+when S2's end is a BTB slot that holds no control-flow instruction, or when S2 misses a jump that
+the summary holds. The override keeps the block (the broadcast's ``keep`` bit), so the FTQ moves on
+past it, the served micro-ops are released by the override, and a mismatch against the summary
+raises a pre-decode redirect in the next cycle with the S2-checked end, direction and target.
 
-- If the new end is not past the served end, the queue drops the block's micro-ops after the new
-  end, and a rest of a partial hit that still waits for F0 is cancelled.
-- Otherwise the rest of the block is fetched from the halfword after the served end with the end,
-  direction and next PC of the check against S2. It replaces a rest of a partial hit that still
-  waits for F0.
+- If the S2-checked end is not past the served end, the queue drops the block's micro-ops after
+  it, and the rest of a partial hit is cancelled.
+- Otherwise the rest of the block is fetched from the halfword after the served end with the
+  S2-checked end, direction and next PC. It replaces the rest of a partial hit.
 
 For example, a target block served to its packet end, whose S2 result predicts a taken branch at
 halfword 6, keeps its micro-ops up to halfword 6. A target block at 0x8000_0100 served up to a
 branch at halfword 5 that S0 predicted taken, whose S2 result predicts the branch not taken and the
 block to run to its packet end, keeps its micro-ops up to halfword 5, and its rest is fetched from
 0x8000_010c.
+
+The served end is compared only with the S2-checked end, never with S2's predicted end, so the
+drop, the rest and the pre-decode redirect always agree. A block served up to a ``jal`` that ends
+at halfword 10, whose S2 result ends at halfword 3 on an aliasing BTB slot, keeps all its
+micro-ops, because the S2-checked end is still the ``jal``. The pre-decode redirect then restores
+the ``jal`` end. When S2 misses the ``jal`` instead and predicts the packet end, the S2-checked end
+is again the ``jal``, so no rest is fetched.
+
+The last hit's S2 result always comes in the cycle after the hit leaves F1, because the hit waits in
+the queue only while its block is in S1 (see above). In that cycle the rest of a partial hit is
+still in the register in front of F0, or is being taken into F0, where the override drops it. So
+the rest has never reached F1 when the override comes, and at most one rest of a block is in flight.
+
+An override that keeps the block never restores the pending half that the hit replaced. The pending
+half after the block stays as the hit set it, and it is cleared when the S2-checked end differs
+from the served end. For example, a block at 0x8000_00c0 served to its packet end, not taken, with a
+trailing first half at 0x8000_00de, whose S2 result adds a conditional slot and keeps the end,
+keeps its pending half, so the block at 0x8000_00e0 still decodes the edge instruction.
 
 We keep the served part and fetch the rest, rather than deliver the whole line and cut it at S2's
 end in the queue, because that cut would sit on the queue's refill path, which has no time to spare.
@@ -813,8 +863,11 @@ instruction-cache path, and its micro-ops carry the block's FTQ index and offset
 ones. Its pre-decode in F2 writes no summary and raises no redirect, because the hit's summary
 covers the whole block and the check of the whole block has already been made. The back end has
 seen only the served micro-ops of the block, so a back-end redirect that names the block while its
-rest is in F0, F1 or the F2 register removes the rest there. The F2 register drops it in the cycle
-after a redirect that meets it on its way in from F1.
+rest is in the register in front of F0, F0, F1 or the F2 register removes the rest there. The F2
+register drops it in the cycle after a redirect that meets it on its way in from F1. A rest is
+live from the cycle it is made until it leaves the F2 register, and only one rest is live at a
+time. It is made by a partial hit as the hit leaves F1, or by an override that keeps the last hit,
+which comes in the next cycle and then replaces or cancels the rest that the hit made.
 
 Build mode and fill
 ~~~~~~~~~~~~~~~~~~~
@@ -838,8 +891,13 @@ half lies in the previous page. A block whose edge instruction starts in the pre
 is installed only when the last block that left F2 before it was still a fill candidate there, and
 no instruction-cache allocation was reported since. That block's own line holds the first half, so
 its fill flag shows that the half was not evicted before it left F2. A hit does not count, because
-an override of the hit can restore an older pending half. A back-end redirect that names a block,
-or a squash of it, removes its record.
+an override of the hit can restore an older pending half, and a rest of a block counts as a block
+that is not a fill candidate. For example, when a block hits at 0x8000_01e0 with a trailing first
+half and the block at 0x8000_0200 takes its first half from 0x8000_01fe, the block at 0x8000_0200 is
+installed only when the last block that left F2 before it was a fill candidate and no allocation
+came after that. When the hit at 0x8000_01e0 was partial and its rest supplied the half, the block
+at 0x8000_0200 is not installed. A back-end redirect that names a block, or a squash of it, removes
+its record.
 
 The port takes one access per cycle:
 

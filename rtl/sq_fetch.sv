@@ -613,6 +613,11 @@ module sq_fetch
       rest_start_i || rest_start_f1 |-> !rest_live_q || rest_pending_q)
   else $error("%m: rest of a hit started while another is in flight");
 
+  a_rest_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      f1_valid_q && f1_rest_q |-> !rest_pending_q && (rest_block_q.ftq_idx == f1_block_q.ftq_idx))
+  else $error("%m: two rests of a hit in flight");
+
   a_rest_cancel_waits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rest_cancel && rest_live_q |-> rest_pending_q)

@@ -342,11 +342,29 @@ module sq_uopc
 
   assign short_miss = miss_taken_i && found && line_short;
 
+  // Two blocks with the same start can both miss before the first one's fill is written, and then
+  // both are installed. The lookup uses the lowest way, and every other first line with the tag
+  // goes, with its second line, so that a set never keeps two copies of a block.
+  logic [Ways-1:0] dup_clear;
+
+  always_comb begin
+    dup_clear = '0;
+    for (int w = 0; w < Ways; w++) begin
+      if (first[w] && (WayBits'(w) != hit_way)) begin
+        dup_clear[w] = 1'b1;
+        if (!w[0] && rd_line[w].has_second) dup_clear[w|1] = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int s = 0; s < Sets; s++) valid_q[s] <= '0;
       open_valid_q <= 1'b0;
     end else begin
+      for (int w = 0; w < Ways; w++) begin
+        if (dup_clear[w]) valid_q[lookup_set][w] <= 1'b0;
+      end
       if (short_miss) begin
         valid_q[lookup_set][hit_way] <= 1'b0;
         if (line0.has_second) valid_q[lookup_set][hit_way|WayBits'(1)] <= 1'b0;
@@ -627,6 +645,24 @@ module sq_uopc
   a_hit_taken_is_hit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hit_taken_i |-> hit_o)
   else $error("sq_uopc: hit taken without a hit");
+
+  // Copies that a lookup removed are gone in the next cycle, unless a fill wrote the set
+  logic [SetBits-1:0] dup_set_q;
+  logic [Ways-1:0] dup_clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dup_set_q   <= '0;
+      dup_clear_q <= '0;
+    end else begin
+      dup_set_q   <= lookup_set;
+      dup_clear_q <= (fill_write || fence_i_i) ? '0 : dup_clear;
+    end
+  end
+
+  a_one_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (valid_q[dup_set_q] & dup_clear_q) == '0)
+  else $error("sq_uopc: a second copy of a block stays valid after its lookup");
 
   a_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(

@@ -3,8 +3,8 @@
 // refills in the same cycle from the body and then from the input row, so a write into an empty
 // queue lands in the head row at once. A redirect truncates the tail, which is counted, not searched.
 // Rows from the micro-op cache go to the body only, so that the late hit stays off the head row
-// refill. Such a block can arrive before its S2 result, and its micro-ops then wait at the tail
-// and are counted out of the refill until S2 reports the block.
+// refill. Such a block can arrive while it is still in S1, and its micro-ops then wait at the tail
+// and are counted out of the refill until S2 reports the block in the next cycle.
 module sq_uopq
   import sq_pkg::*;
 #(
@@ -26,9 +26,11 @@ module sq_uopq
     input sq_uop_t [HitWidth-1:0] hit_uop_i,
     output logic hit_ready_o,
 
-    // Redirect, FTQ order and S2 results
+    // Redirect, FTQ order, allocation and S2 results
     input sq_redirect_t redirect_i,
     input sq_ftq_idx_t  ftq_head_i,
+    input logic         alloc_valid_i,
+    input sq_ftq_idx_t  alloc_idx_i,
     input logic         s2_valid_i,
     input sq_ftq_idx_t  s2_idx_i,
 
@@ -177,29 +179,26 @@ module sq_uopq
     end
   end
 
-  // S2 progress. S2 follows allocation two cycles later and never stalls, so the blocks still
-  // waiting for it are the one or two after the last block that S2 reported or a redirect named.
-  sq_ftq_idx_t s2_last_q;
-  sq_ftq_idx_t s2_last_d;
-  sq_ftq_idx_t s2_next;
-  sq_ftq_idx_t s2_after_next;
+  // Blocks in S1. S2 follows allocation two cycles later and never stalls, and a block reaches F1
+  // no earlier than the cycle after its allocation, so a hit waits only for the block that was
+  // allocated in the previous cycle. Indices are not compared with the last S2 report, because
+  // that index may lie a whole FTQ ahead of the hit and would then alias it. A redirect clears S1,
+  // so a hit that survives one does not wait.
+  logic s1_valid_q;
+  sq_ftq_idx_t s1_idx_q;
   logic in_wait;
 
-  always_comb begin
-    s2_last_d = s2_last_q;
-    if (redirect_i.valid) s2_last_d = redirect_i.ftq_idx;
-    else if (s2_valid_i) s2_last_d = s2_idx_i;
-  end
-
-  assign s2_next = sq_ftq_next(s2_last_d, Cfg.FtqEntries);
-  assign s2_after_next = sq_ftq_next(s2_next, Cfg.FtqEntries);
-  assign in_wait = hit_write &&
-      (hit_uop_i[0].ftq_idx == s2_next || hit_uop_i[0].ftq_idx == s2_after_next);
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) s2_last_q <= sq_ftq_idx_t'(Cfg.FtqEntries - 1);
-    else s2_last_q <= s2_last_d;
+    if (!rst_ni) s1_valid_q <= 1'b0;
+    else s1_valid_q <= alloc_valid_i && !redirect_i.valid;
   end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_valid_i) s1_idx_q <= alloc_idx_i;
+  end
+
+  assign in_wait = hit_write && !redirect_i.valid && s1_valid_q &&
+      (hit_uop_i[0].ftq_idx == s1_idx_q);
 
   // Blocks held for S2, youngest micro-ops of the queue
   logic [HeldBlocks-1:0] held_valid_q;
@@ -434,6 +433,12 @@ module sq_uopq
   assert property (@(posedge clk_i) disable iff (!live_q)
       hit_placed |-> !(&held_stay))
   else $error("sq_uopq: a block waits for S2 with no room to hold it");
+
+  for (genvar entry = 0; entry < HeldBlocks; entry++) begin : g_held_bound
+    a_held_short :
+    assert property (@(posedge clk_i) disable iff (!live_q) held_stay[entry] |=> !held_stay[entry])
+    else $error("sq_uopq: a micro-op cache hit waits more than two cycles for S2");
+  end
 
   a_hold_whole_row :
   assert property (@(posedge clk_i) disable iff (!live_q)

@@ -567,6 +567,24 @@ module tb;
     lookup(pc, PpnA, 1'b0, 7, Halfwords - 1, 1'b0, packet_pc(15, 0));
     expect_hit("fill after the redirect", 7, 0, 2, 1'b0);
 
+    // Two copies of one block, installed because both missed before the first was written. The
+    // lookup serves the lowest way and removes the other copy.
+    pc = packet_pc(30, 0);
+    fill(30, pc, PpnA, 0, 1'b0, 3, 2, branch_at(2));
+    fill(31, pc, PpnA, 0, 1'b0, 3, 2, branch_at(2));
+    lookup(pc, PpnA, 1'b0, 30, 2, 1'b1, sq_target_expand(pc, '{lo: '0, carry: SqCarrySame}),
+           branch_at(2));
+    expect_hit("first of two copies", 30, 0, 3, 1'b0);
+    checks++;
+    if ($countones(dut.first) != 2) fail("two copies were not installed");
+    @(posedge clk);
+    #1;
+    lookup(pc, PpnA, 1'b0, 30, 2, 1'b1, sq_target_expand(pc, '{lo: '0, carry: SqCarrySame}),
+           branch_at(2));
+    expect_hit("one copy left", 30, 0, 3, 1'b0);
+    checks++;
+    if ($countones(dut.first) != 1) fail("second copy of a block still valid after its lookup");
+
     // Disabled: no hit
     enable = 1'b0;
     lookup(pc, PpnA, 1'b0, 7, Halfwords - 1, 1'b0, packet_pc(15, 0));

@@ -25,6 +25,8 @@ module tb;
   logic hit_ready_o;
   sq_redirect_t redirect_i;
   sq_ftq_idx_t ftq_head_i;
+  logic alloc_valid_i;
+  sq_ftq_idx_t alloc_idx_i;
   logic s2_valid_i;
   sq_ftq_idx_t s2_idx_i;
   logic [Width-1:0] out_valid_o;
@@ -46,17 +48,19 @@ module tb;
       .hit_uop_i   (hit_uop_i),
       .hit_ready_o (hit_ready_o),
       .redirect_i  (redirect_i),
-      .ftq_head_i  (ftq_head_i),
-      .s2_valid_i  (s2_valid_i),
-      .s2_idx_i    (s2_idx_i),
-      .probe_idx_i ('0),
-      .probe_held_o(),
-      .trim_valid_i(1'b0),
-      .trim_end_i  ('0),
-      .out_valid_o (out_valid_o),
-      .out_uop_o   (out_uop_o),
-      .out_ready_i (out_ready_i),
-      .delivered_o (delivered_o)
+      .ftq_head_i   (ftq_head_i),
+      .alloc_valid_i(alloc_valid_i),
+      .alloc_idx_i  (alloc_idx_i),
+      .s2_valid_i   (s2_valid_i),
+      .s2_idx_i     (s2_idx_i),
+      .probe_idx_i  ('0),
+      .probe_held_o (),
+      .trim_valid_i (1'b0),
+      .trim_end_i   ('0),
+      .out_valid_o  (out_valid_o),
+      .out_uop_o    (out_uop_o),
+      .out_ready_i  (out_ready_i),
+      .delivered_o  (delivered_o)
   );
 
   always #5 clk_i = ~clk_i;
@@ -88,8 +92,14 @@ module tb;
   sq_uop_t body[$];
   bit live;
 
-  // Blocks written before their S2 result wait in the body until S2 reports them
-  int s2_last;
+  // BPU model: a block allocated in S0 is in S1 in the next cycle and reported by S2 in the one
+  // after, unless a redirect comes first. Allocation runs ahead of fetch by up to a whole FTQ.
+  // A hit row of the block in S1 waits in the body until S2 reports it.
+  int alloc_last;
+  bit s1_valid;
+  int s1_idx;
+  bit s2_stage_valid;
+  int s2_stage_idx;
   int held[$];
   sq_uop_t last_written;
   bit written_any;
@@ -246,17 +256,13 @@ module tb;
     sq_uop_t rest[$];
     sq_uop_t incoming[$];
     int still[$];
-    int s2_next;
     bit hold;
     bit cut;
     int kept;
     int ready_limit;
     hold = head_row.size() != 0 && !out_ready_i;
 
-    // S2 progress and releases
-    if (redirect.valid) s2_last = redirect.ftq_idx;
-    else if (s2_valid) s2_last = s2_idx;
-    s2_next = (s2_last + 1) % Entries;
+    // Releases
     foreach (held[i]) begin
       sq_uop_t probe;
       probe = '0;
@@ -291,8 +297,7 @@ module tb;
       written_total += incoming.size();
       if (in_hold && !ref_kill(
               redirect, commit_head, incoming[0]
-          ) && (int'(incoming[0].ftq_idx) == s2_next ||
-                int'(incoming[0].ftq_idx) == (s2_next + 1) % Entries)) begin
+          ) && !redirect.valid && s1_valid && int'(incoming[0].ftq_idx) == s1_idx) begin
         held.push_back(incoming[0].ftq_idx);
         holds++;
       end
@@ -350,6 +355,64 @@ module tb;
     return pending.size() != 0;
   endfunction
 
+  // The BPU runs a whole FTQ ahead while the oldest block waits for a refill, so S2's last report
+  // lies two entries behind that block modulo the FTQ size. The block then hits and is not in S1,
+  // so its row must reach the port within three cycles instead of waiting for an S2 report.
+  task automatic directed_wrap();
+    sq_uop_t uop;
+    bit seen;
+    rst_ni = 1'b0;
+    in_valid_i = '0;
+    in_hold_i = 1'b0;
+    redirect_i = '0;
+    ftq_head_i = '0;
+    out_ready_i = 1'b1;
+    alloc_valid_i = 1'b0;
+    s2_valid_i = 1'b0;
+    repeat (3) @(posedge clk_i);
+    #1 rst_ni = 1'b1;
+    @(posedge clk_i);
+    for (int cycle = 0; cycle < Entries + 1; cycle++) begin
+      #1;
+      alloc_valid_i = cycle < Entries - 1;
+      alloc_idx_i = sq_ftq_idx_t'(cycle);
+      s2_valid_i = cycle >= 2 && cycle < Entries + 1;
+      s2_idx_i = sq_ftq_idx_t'(cycle - 2);
+      @(posedge clk_i);
+    end
+    #1;
+    alloc_valid_i = 1'b0;
+    s2_valid_i = 1'b0;
+    uop = '0;
+    uop.ftq_idx = '0;
+    uop.len_hw = 3'd2;
+    uop.insn = 32'h0000_0013;
+    in_uop_i = '0;
+    in_uop_i[0] = uop;
+    in_valid_i = '0;
+    in_valid_i[0] = 1'b1;
+    in_hold_i = 1'b1;
+    @(negedge clk_i);
+    if (hit_ready_o !== 1'b1) begin
+      $error("wrap: hit row refused");
+      errors++;
+    end
+    @(posedge clk_i);
+    #1;
+    in_valid_i = '0;
+    in_hold_i = 1'b0;
+    seen = 1'b0;
+    for (int cycle = 0; cycle < 3 && !seen; cycle++) begin
+      @(negedge clk_i);
+      seen = out_valid_o[0] === 1'b1 && out_uop_o[0] === uop;
+      @(posedge clk_i);
+    end
+    if (!seen) begin
+      $error("wrap: hit row of block 0 still waits for S2, which reported it a whole FTQ earlier");
+      errors++;
+    end
+  endtask
+
   initial begin
     sq_redirect_t redirect;
     int reset_left;
@@ -365,7 +428,13 @@ module tb;
     in_hold_i = 1'b0;
     s2_valid_i = 1'b0;
     s2_idx_i = '0;
-    s2_last = Entries - 1;
+    alloc_valid_i = 1'b0;
+    alloc_idx_i = '0;
+    alloc_last = Entries - 1;
+    s1_valid = 1'b0;
+    s1_idx = 0;
+    s2_stage_valid = 1'b0;
+    s2_stage_idx = 0;
     redirect_i = '0;
     ftq_head_i = '0;
     out_ready_i = 1'b0;
@@ -384,7 +453,9 @@ module tb;
         body.delete();
         held.delete();
         written_any = 1'b0;
-        s2_last = Entries - 1;
+        alloc_last = Entries - 1;
+        s1_valid = 1'b0;
+        s2_stage_valid = 1'b0;
         live = 1'b0;
         resets++;
         reset_left = $urandom_range(1, 4);
@@ -411,21 +482,24 @@ module tb;
       redirect_i = redirect;
       ftq_head_i = sq_ftq_idx_t'(head);
 
-      // S2 reports blocks in order and never passes the block being written
-      s2_idx_i = sq_ftq_idx_t'((s2_last + 1) % Entries);
-      s2_valid_i = $urandom_range(0, 2) == 0 && age(s2_last) != age(block) &&
-          age((s2_last + 1) % Entries) <= age(block);
+      // Allocation never trails the block being written and stays inside the FTQ
+      if (age(alloc_last) < age(block) || age(alloc_last) == Entries - 1) begin
+        alloc_last = (block + Entries - 1) % Entries;
+      end
+      alloc_idx_i = sq_ftq_idx_t'((alloc_last + 1) % Entries);
+      alloc_valid_i = !redirect.valid && age(alloc_last) < Entries - 2 &&
+          $urandom_range(0, 2) != 0;
+      s2_idx_i = sq_ftq_idx_t'(s2_stage_idx);
+      s2_valid_i = s2_stage_valid &&
+          (!redirect.valid || int'(redirect.ftq_idx) == s2_stage_idx);
 
       // A held row is a whole block from the micro-op cache. While a block waits, only such rows
       // of the next blocks follow it, as in the design.
       begin
-        int last_d;
         bit fresh;
         bit in_window;
-        last_d = redirect.valid ? int'(redirect.ftq_idx) : s2_valid_i ? int'(s2_idx_i) : s2_last;
         fresh = one_block() && (!written_any || pending[0].ftq_idx != last_written.ftq_idx);
-        in_window = fresh && (int'(pending[0].ftq_idx) == (last_d + 1) % Entries ||
-                              int'(pending[0].ftq_idx) == (last_d + 2) % Entries);
+        in_window = fresh && !redirect.valid && s1_valid && int'(pending[0].ftq_idx) == s1_idx;
         in_hold_i = fresh && held.size() < 2 && (held.size() != 0 || $urandom_range(0, 1) == 0);
         if (held.size() != 0 && !(in_hold_i && in_window)) in_valid_i = '0;
       end
@@ -468,6 +542,12 @@ module tb;
       end
       model_step(redirect, int'(ftq_head_i), s2_valid_i, int'(s2_idx_i), in_hold_i);
       live = 1'b1;
+      s2_stage_valid = s1_valid && !redirect.valid;
+      s2_stage_idx = s1_idx;
+      s1_valid = alloc_valid_i;
+      s1_idx = int'(alloc_idx_i);
+      if (alloc_valid_i) alloc_last = int'(alloc_idx_i);
+      if (redirect.valid) alloc_last = int'(redirect.ftq_idx);
       if (redirect.valid) begin
         redirects++;
         if (redirect.src != SqSrcPredecode) begin
@@ -479,6 +559,8 @@ module tb;
       end
       #1;
     end
+
+    directed_wrap();
 
     if (partial_kills < 20 || full_flushes < 20 || head_row_cuts < 5 || resets < 3 ||
         stalls < 100 || max_occupancy < BodyDepth || holds < 100 || releases < 50) begin
