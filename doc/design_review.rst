@@ -276,3 +276,94 @@ Review of the predictor plan
      - The specification gives the access arithmetic instead, and drops are reported, not
        bounded, except for the bank loop.
      - ``bankloop``, ``bankloop_small`` (no bimodal drop); drops reported in every run
+
+Review of the micro-op cache rest and the update filter
+-------------------------------------------------------
+
+The micro-op cache changed in this round (a hit that S2 lengthens or whose line is short keeps its
+served part and fetches the rest, the return-stack check of a hit, the lookup of the block after a
+hit, and blocks whose edge instruction starts in the previous line), and so did the TAGE
+allocation, the bimodal update filter and the refill hold after a back-end redirect. Two reviewers
+who had no part in the changes worked cases through the specification alone. A finding that the
+RTL already handled is marked so, and its fix is the specification's wording.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 7 30 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R24
+     - A hit waits for its S2 result while its FTQ index is one or two after the last S2 report.
+       When S2 has reported a block 46 entries ahead (a long refill before a loop head while the
+       FTQ fills), the hit matches modulo 48 and waits for a report that has gone by: a hang.
+     - high
+     - A hit waits only when it is the block allocated in the previous cycle, which S2 reports
+       in the next one.
+     - micro-op queue unit test (wrap case); assertion that a held hit waits at most two cycles
+   * - R25
+     - An S2 override of a partial hit leaves the first rest running in F0, so the micro-ops after
+       a predicted-taken branch are delivered.
+     - high
+     - None needed: the override comes in the cycle after the hit leaves F1, while the rest still
+       waits in its register, and cancels or replaces it there. The specification now says so.
+     - assertions that a rest is cancelled only while it waits and that one rest is in flight;
+       micro-op cache unit test
+   * - R26
+     - The "new end" of an override of the last hit is undefined, and S2's raw end can drop
+       micro-ops that the check against S2 puts back, so a jump is never delivered.
+     - high
+     - None needed: the drop, the rest and the pending clear all use the end of the check against
+       S2. The specification now names it the S2-checked end.
+     - micro-op cache unit test (S2 lengthening, S2 without a branch slot)
+   * - R27
+     - Two valid lines of one set hold the same block (two passes looked up before the first
+       fill lands). A way mux that ORs the matches would mix them.
+     - high
+     - The lookup picks the lowest matching way, so no mix. Duplicates wasted capacity and could
+       hide a longer copy, so a lookup that matches several first lines now invalidates every
+       copy but the one it uses.
+     - micro-op cache unit test (duplicate fill); assertion ``a_one_copy``
+   * - R28
+     - An override that keeps the block restores the pending half from before it, so the next
+       packet decodes the second half of an edge instruction as a start.
+     - high
+     - None needed: a keep override never restores. The specification now says so with the case.
+     - ``uop_edge``, ``uop_edgepath`` and their small rows, which do not force the aliasing BTB
+       slot of the case
+   * - R29
+     - In build mode a loop made of taken targets is looked up every cycle and the fill buffer
+       never gets the port, so the loop is never installed.
+     - medium
+     - None needed: a block waiting in F1 behind a busy F2 hands one re-read to a waiting fill.
+     - ``loop_one``, ``loop_one_small``, ``loop_full`` (delivery 96.9 %)
+   * - R30
+     - An aged update holds S0 in the cycle after a back-end redirect, so the target reaches F0 a
+       cycle late and the micro-op cache penalty is 5 (limit 4).
+     - medium
+     - None yet; listed in the known issues.
+     - ``uop_extend`` (KNOWN, bound 4, worst 5)
+   * - R31
+     - Stale resends of a bimodal update whose bucket changed go through aged holds in a
+       one-packet loop, and can cost delivery.
+     - medium
+     - None yet; listed in the known issues.
+     - bimodal drops reported in every run; ``loop_matmul`` delivery
+   * - R32
+     - Several wording gaps: S2 and the hit's check redirect meeting on one block, the register in
+       front of F0 missing from the redirect rules, the target of a back-end redirect after an
+       override refetch, the install rule after a hit or a rest, what "wrong" means in the bimodal
+       update, and when the stale check reads the queued count.
+     - note
+     - The micro-op cache and redirect sections were reworded. The two bimodal points are not
+       yet.
+     - none
+   * - R33
+     - An update issued during the reset sweep could write back a row before the sweep clears it.
+     - note
+     - None needed: each queue drops the updates that arrive while its array's sweep runs and
+       issues nothing else then.
+     - update-queue unit test (every push during the sweep dropped); proof ``a_updq_sweep``

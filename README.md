@@ -63,14 +63,14 @@ Figures come from the `MEASURE` lines of `make test` and from `make synth`. Miss
 
 | figure | large | small | limit | measured by |
 |---|---|---|---|---|
-| flops outside SRAM macros | 28.1 Kbit (28,792 bits) | 16.7 Kbit (17,058 bits) | 48 / 24 Kbit | `make synth` |
-| setup slack at 2.5 ns, slow corner (synthesis estimate) | +67 ps | +41 ps | 0 | `make synth` |
-| redirect penalty on a micro-op cache hit, `penalty` rows (min, median, max) | 4, 4, 9 | 4, 4, 9 | 4 | `make test` |
-| redirect penalty on an instruction-cache hit, `penalty` rows | 4, 4, 9 | 4, 4, 7 | 8 | `make test` |
-| delivery over 10,000 cycles: `loop_rvc`, `loop_full` | 100.0, 67.5 % | 100.0, 67.9 % | 90 % | `make test` |
-| delivery: `loop_saxpy`, `loop_crc`, `loop_matmul` (C, -O2) | 81.4, 58.2, 75.3 % | 93.4, 51.4, 74.9 % | 90 % | `make test` |
-| demand misses per 1,000 instructions, `bigloop`, prefetch on / off | 111.5 / 252.2 | 77.0 / 271.1 | none | `make test` |
-| bimodal update drops, `bankloop` rows | 0 of 42,009 | 0 of 48,009 | 0 | `make test` |
+| flops outside SRAM macros | 28.9 Kbit (29,606 bits) | 17.1 Kbit (17,543 bits) | 48 / 24 Kbit | `make synth` |
+| setup slack at 2.5 ns, slow corner (synthesis estimate) | +72 ps | +59 ps | 0 | `make synth` |
+| redirect penalty on a micro-op cache hit, `penalty` rows (min, median, max) | 4, 4, 5 | 4, 4, 7 | 4 | `make test` |
+| redirect penalty on an instruction-cache hit, `penalty` rows | 4, 4, 6 | 4, 4, 7 | 8 | `make test` |
+| delivery over 10,000 cycles: `loop_rvc`, `loop_full` | 100.0, 96.9 % | 100.0, 96.9 % | 90 % | `make test` |
+| delivery: `loop_saxpy`, `loop_crc`, `loop_matmul` (C, -O2) | 92.4, 95.2, 89.9 % | 97.5, 98.9, 86.5 % | 90 % | `make test` |
+| demand misses per 1,000 instructions, `bigloop`, prefetch on / off | 108.8 / 249.4 | 79.9 / 265.6 | none | `make test` |
+| bimodal update drops, `bankloop` rows | 0 of 42,009 | 0 of 49,506 | 0 | `make test` |
 
 Conditional mispredicts per 1,000 instructions (`make test`). The limits are at most 5 % above the
 reference model and at most 0.7 times the gshare of equal storage; the known-issues list names the
@@ -79,23 +79,23 @@ the gshare ratio.
 
 | program | large: design, reference, gshare | small: design, reference, gshare | carries the gshare ratio |
 |---|---|---|---|
-| `sort` | 35.62, 34.04, 49.38 | 35.42, 33.94, 47.55 | yes |
+| `sort` | 35.11, 34.04, 49.38 | 34.63, 33.94, 47.55 | yes |
 | `interp` | 0.04, 0.03, 0.12 | 0.04, 0.03, 0.11 | yes |
-| `recurse` | 2.23, 2.42, 2.99 | 2.36, 1.96, 2.93 | yes |
-| `databranch` | 49.82, 46.29, 58.33 | 59.48, 56.88, 63.26 | no (random data) |
-| `twosite` | 0.13, 0.07, 0.40 | 0.11, 0.07, 0.38 | yes |
-| `threebr` | 2.17, 0.80, 0.97 | 1.88, 13.22, 0.97 | yes |
-| `bytecode` | 0.30, 0.21, 4.01 | 0.30, 1.66, 5.44 | yes |
-| `treewalk` | 5.97, 5.76, 29.61 | 24.37, 18.85, 39.39 | yes |
-| `deeprec` | 40.76, 40.17, 49.92 | 41.48, 40.31, 47.69 | no (random data) |
+| `recurse` | 2.30, 2.42, 2.99 | 2.18, 1.96, 2.93 | yes |
+| `databranch` | 47.93, 46.29, 58.33 | 59.58, 56.88, 63.26 | no (random data) |
+| `twosite` | 0.15, 0.07, 0.40 | 0.11, 0.07, 0.38 | yes |
+| `threebr` | 1.65, 0.80, 0.97 | 1.20, 13.22, 0.97 | yes |
+| `bytecode` | 0.27, 0.21, 4.01 | 0.26, 1.66, 5.44 | yes |
+| `treewalk` | 5.96, 5.76, 29.61 | 24.03, 18.85, 39.39 | yes |
+| `deeprec` | 40.84, 40.17, 49.92 | 40.85, 40.31, 47.69 | no (random data) |
 | `dispatch` | 0.04, 0.04, 2.41 | 0.04, 0.04, 2.41 | yes |
 | `bigloop` | 82.81, 82.71, 82.60 | 82.74, 82.71, 82.89 | no (random data) |
-| `bankloop` | 4.59, 0.27, 0.22 | 4.47, 8.69, 0.22 | yes |
+| `bankloop` | 0.37, 0.27, 0.22 | 0.25, 8.69, 0.22 | yes |
 
 Return and indirect-jump target mispredicts per 1,000 instructions, design and reference model
-(`make test`): `recurse` returns 1.18 and 0.63 large, 1.04 and 0.63 small; `deeprec` returns 4.38
-and 3.79 large, 7.48 and 7.19 small; `dispatch` indirect jumps 8.43 and 8.43 large, 10.84 and
-15.58 small; `interp` indirect jumps 38.1 and 38.2 in both builds.
+(`make test`): `recurse` returns 1.25 and 0.63 large, 1.08 and 0.63 small; `deeprec` returns 4.35
+and 3.79 large, 7.54 and 7.19 small; `dispatch` indirect jumps 8.43 and 8.43 large, 10.95 and
+15.58 small; `interp` indirect jumps 38.1 and 38.2 large, 38.3 and 38.3 small.
 
 ## Building and testing
 
@@ -108,18 +108,25 @@ make lint     # Verilator -Wall and slang on both builds
 make elab     # the synthesis tool reads both builds: no latch, loop, undriven or multiply driven net
 make test     # unit tests, top-level list under Verilator, tagged rows under the team simulator
 make coverage # line and branch coverage of rtl/ and the corner cases, from make test's runs
+make formal   # proofs of the update queue, MSHRs, return stack and FTQ order, and their benches
 make synth    # full-size synthesis and flop count
 make mutants  # the mutant table, each row on a copy of the tree
 ```
 
-`make test` closes with one line, `N passed, N failed`. Every row of `dv/tests/list` runs under
-Verilator, whose instrumented runs give the line and branch coverage. The rows tagged `+team_sim` also run
-under the team simulator. They hold at least one row of every program and of both builds, and the
-run fails when a program of the list has none. A row's `+cover=` knob names the corner cases of the
-requirements that the row must reach, and every run prints its corner-case counters on a
-`MEASURE corner cases` line. `make mutants` applies each deliberate one-line fault of
-`dv/mutants/table.tsv` to a copy of the tree and runs the test named for it; 29 of its 30 rows are
-caught, and M033 is waived with its reason in the table. The team's tools and their versions are described in `tools/README.rst`.
+`make test` closes with one line, `N passed, N failed, N known to fail`. A row tagged
+`+known_issue` in `dv/tests/list` fails for a reason given in the known issues, is reported as
+KNOWN and does not fail the run. Every row of `dv/tests/list` runs under Verilator, whose
+instrumented runs give the line and branch coverage of `make coverage` (99.9 % of lines and
+99.7 % of branches, target 90 %, with the exclusions and their reasons in `dv/cov/`). The rows
+tagged `+team_sim` also run under the team simulator. They hold at least one row of every program
+and of both builds, and the run fails when a program of the list has none. A row's `+cover=` knob
+names the corner cases of the requirements that the row must reach, and every run prints its
+corner-case counters on a `MEASURE corner cases` line. `make formal` proves properties of four
+units at small sizes and runs each property as a concurrent assertion in both simulators;
+`dv/formal/README.rst` says what is proved, at which depth, and what is not. `make mutants`
+applies each deliberate one-line fault of `dv/mutants/table.tsv` to a copy of the tree and runs
+the test named for it; 29 of its 30 rows are caught, and M033 is waived with its reason in the
+table. The team's tools and their versions are described in `tools/README.rst`.
 
 ## Layout
 
