@@ -303,7 +303,9 @@ RTL already handled is marked so, and its fix is the specification's wording.
      - high
      - A hit waits only when it is the block allocated in the previous cycle, which S2 reports
        in the next one.
-     - micro-op queue unit test (wrap case); assertion that a held hit waits at most two cycles
+     - micro-op queue unit test (wrap case); assertion that a held hit waits at most two cycles;
+       ``uop_headmiss`` and its small row (a hit reaches the port within 32 cycles), and the
+       ``_stall`` rows (no hang)
    * - R25
      - An S2 override of a partial hit leaves the first rest running in F0, so the micro-ops after
        a predicted-taken branch are delivered.
@@ -311,7 +313,7 @@ RTL already handled is marked so, and its fix is the specification's wording.
      - None needed: the override comes in the cycle after the hit leaves F1, while the rest still
        waits in its register, and cancels or replaces it there. The specification now says so.
      - assertions that a rest is cancelled only while it waits and that one rest is in flight;
-       micro-op cache unit test
+       micro-op cache unit test; ``uop_partial`` and its small row (stream and offset order)
    * - R26
      - The "new end" of an override of the last hit is undefined, and S2's raw end can drop
        micro-ops that the check against S2 puts back, so a jump is never delivered.
@@ -326,7 +328,8 @@ RTL already handled is marked so, and its fix is the specification's wording.
      - The lookup picks the lowest matching way, so no mix. Duplicates wasted capacity and could
        hide a longer copy, so a lookup that matches several first lines now invalidates every
        copy but the one it uses.
-     - micro-op cache unit test (duplicate fill); assertion ``a_one_copy``
+     - micro-op cache unit test (duplicate fill); assertion ``a_one_copy``; ``uop_twolen`` and
+       its small row
    * - R28
      - An override that keeps the block restores the pending half from before it, so the next
        packet decodes the second half of an edge instruction as a start.
@@ -339,7 +342,7 @@ RTL already handled is marked so, and its fix is the specification's wording.
        never gets the port, so the loop is never installed.
      - medium
      - None needed: a block waiting in F1 behind a busy F2 hands one re-read to a waiting fill.
-     - ``loop_one``, ``loop_one_small``, ``loop_full`` (delivery 96.9 %)
+     - ``uop_selfloop`` and its small row (at least 90 % of blocks hit after warm-up)
    * - R30
      - An aged update holds S0 in the cycle after a back-end redirect, so the target reaches F0 a
        cycle late and the micro-op cache penalty is 5 (limit 4).

@@ -138,6 +138,11 @@ module sq_tb_backend
   bit delivery_started;
   longint unsigned reset_cycle;
   longint unsigned insns_at_reset;
+  longint unsigned youngest_arrival;
+  int hit_waits[$];
+  time edge_time;
+  time clock_period;
+  time quiet_since;
 
   function automatic int age(int idx);
     return int'(sq_ftq_age(FtqIdxBits'(idx), FtqIdxBits'(head), FtqEntries));
@@ -195,6 +200,8 @@ module sq_tb_backend
     wrong_path_bases.delete();
     delivery_started = 0;
     delivery_count = 0;
+    hit_waits.delete();
+    quiet_since = sq_tb_uopc_pkg::now();
     uop_transfers = 0;
     redirects_sent = 0;
     blocks_committed = 0;
@@ -319,6 +326,12 @@ module sq_tb_backend
     pc_generation[idx]++;
     head = next_index(idx);
     blocks_committed++;
+
+    // After an early commit the next block to deliver is the new head
+    if (idx == youngest) begin
+      youngest = head;
+      last_offset = -2;
+    end
     progress_cycle = cycle;
   endfunction
 
@@ -338,6 +351,7 @@ module sq_tb_backend
     must_advance = 1;
     youngest = k;
     redirects_sent++;
+    quiet_since = sq_tb_uopc_pkg::now();
     sq_tb_pred_pkg::redirect_sampled(expect_index);
     redirects_by_kind[int'(redirect.kind)]++;
     if (redirect.kind == SqRedirMispredict && scheduled_return) begin
@@ -457,8 +471,17 @@ module sq_tb_backend
   function automatic void accept_record(sq_uop_t uop, u64_t pc, int trace_index, int count,
                                         bit stub, longint unsigned arrival_cycle);
     record_t record;
+    time hit_stamp;
     if (knobs.verbose != 0)
       $display("SQ-TB cycle %0d: checked %h %s", arrival_cycle, pc, describe(uop));
+
+    // Cycles from a micro-op cache hit to the port, when no redirect or stall came in between
+    if ((records.size() == 0 || records[$].idx != int'(uop.ftq_idx)) && clock_period != 0 &&
+        sq_tb_uopc_pkg::last_lookup(uop.ftq_idx, pc_start[uop.ftq_idx], hit_stamp) &&
+        hit_stamp > quiet_since) begin
+      hit_waits.push_back(int'((edge_time - hit_stamp) / clock_period) -
+                          int'(cycle - arrival_cycle));
+    end
     record.idx = int'(uop.ftq_idx);
     record.offset = int'(uop.offset);
     record.trace_index = trace_index;
@@ -469,6 +492,7 @@ module sq_tb_backend
     record.stub = stub;
     records.push_back(record);
     youngest = record.idx;
+    youngest_arrival = arrival_cycle;
     must_advance = 0;
     last_offset = record.offset;
     progress_cycle = cycle;
@@ -689,6 +713,17 @@ module sq_tb_backend
     end
   endfunction
 
+  // commit_early=N: the youngest delivered block is also committed N cycles after its last
+  // micro-op arrived when that micro-op is a jal, as a back end does that retires a block before
+  // the next one arrives. Pre-decode has checked the jal's target by then, so no redirect can
+  // name the block any more.
+  function automatic bit youngest_complete();
+    if (knobs.commit_early == 0 || window || must_advance || ended || expect_stub) return 0;
+    if (head != youngest || records.size() == 0) return 0;
+    if (records[$].idx != youngest || records[$].stub || records[$].cls != SqUopJal) return 0;
+    return cycle >= youngest_arrival + knobs.commit_early;
+  endfunction
+
   function automatic void issue_read(int idx);
     read_issued.valid = 1;
     read_issued.idx = idx;
@@ -737,6 +772,9 @@ module sq_tb_backend
       cycle++;
 
       if (penalty_armed && !uop_ready_o) penalty_clean = 0;
+      clock_period = sq_tb_uopc_pkg::now() - edge_time;
+      edge_time = sq_tb_uopc_pkg::now();
+      if (!uop_ready_o) quiet_since = edge_time;
 
       // Commit and PC read that this edge samples
       if (commit_valid_o) commit_block(int'(commit_idx_o));
@@ -841,6 +879,9 @@ module sq_tb_backend
           done = 1;
         end
       end else if (age(head) < age(youngest) && rng.range(0, 99) < knobs.commit_pct) begin
+        commit_valid_o <= 1'b1;
+        commit_idx_o   <= FtqIdxBits'(head);
+      end else if (youngest_complete() && rng.range(0, 99) < knobs.commit_pct) begin
         commit_valid_o <= 1'b1;
         commit_idx_o   <= FtqIdxBits'(head);
       end

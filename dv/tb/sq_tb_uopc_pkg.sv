@@ -94,6 +94,15 @@ package sq_tb_uopc_pkg;
     return 1'b0;
   endfunction
 
+  // Outcome and time of the latest lookup of a block
+  function automatic bit last_lookup(int unsigned ftq_idx, u64_t start_pc, output time stamp);
+    u64_t key = block_key(ftq_idx, start_pc);
+    stamp = 0;
+    if (!block_lookup.exists(key) || block_lookup[key].size() == 0) return 1'b0;
+    stamp = block_lookup[key][$].stamp;
+    return block_lookup[key][$].hit;
+  endfunction
+
   function automatic void note_icache_miss(u64_t vaddr, int unsigned set, u64_t paddr);
     icache_miss_vline[vaddr>>LineShift] = $time;
     icache_miss_line[set_line_key(set, paddr)] = $time;

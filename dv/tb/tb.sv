@@ -69,6 +69,8 @@ module tb;
   longint unsigned tlb_requests;
   longint unsigned icache_misses;
   longint unsigned update_drops;
+  longint unsigned final_blocks;
+  longint unsigned final_hits;
 
   // Design under test
   `SQ_TB_DUT u_dut (
@@ -262,6 +264,8 @@ module tb;
     $display("SQ-TB: counters %s %0d, %s %0d, %s %0d, %s %0d, %s %0d", name[6], value[6], name[7],
              value[7], name[8], value[8], name[9], value[9], name[10], value[10]);
     update_drops = value[8];
+    final_blocks = value[0];
+    final_hits = value[4];
 
     // Every program reruns code, so an enabled micro-op cache must serve some of it
     if (knobs.ctrl[6] && value[0] >= 1000 && value[4] == 0)
@@ -335,6 +339,78 @@ module tb;
     end
   endfunction
 
+  // uopc_hit_min_pct: counters sampled when the delivery window opens, so that the share of
+  // blocks served by the micro-op cache leaves out the warm-up
+  int unsigned uopc_hit_min_pct;
+  bit share_wanted;
+  bit share_sampling;
+  bit share_sampled;
+  logic [63:0] share_blocks_start;
+  logic [63:0] share_hits_start;
+
+  initial begin
+    bit blocks_error;
+    bit hits_error;
+    share_sampling = 1'b0;
+    share_sampled = 1'b0;
+    share_wanted = $value$plusargs("uopc_hit_min_pct=%d", uopc_hit_min_pct);
+    if (share_wanted) begin
+      wait (u_backend.delivery_started);
+      share_sampling = 1'b1;
+      u_regs.read(RegBlocks, share_blocks_start, blocks_error);
+      u_regs.read(RegUopcHit, share_hits_start, hits_error);
+      if (blocks_error || hits_error) sq_tb_error("uopc_hit_min_pct: counter read with error");
+      share_sampled  = 1'b1;
+      share_sampling = 1'b0;
+    end
+  end
+
+  // From the start of the delivery window to the end of the program, UOPC_HIT is at least the
+  // given share of BLOCKS
+  function automatic void bound_uopc_share();
+    longint unsigned blocks;
+    longint unsigned hits;
+    if (!share_wanted) return;
+    if (!knobs.ctrl[6]) begin
+      sq_tb_error("uopc_hit_min_pct: the micro-op cache is disabled");
+      return;
+    end
+    if (!share_sampled) begin
+      sq_tb_error("uopc_hit_min_pct: the delivery window never opened");
+      return;
+    end
+    blocks = final_blocks - share_blocks_start;
+    hits   = final_hits - share_hits_start;
+    $display("MEASURE micro-op cache share [%s]: UOPC_HIT %0d of BLOCKS %0d after %0d %s, %s",
+             knobs.make_target, hits, blocks, knobs.delivery_after, "instructions",
+             percent(hits, blocks));
+    if (blocks == 0 || 100 * hits < longint'(uopc_hit_min_pct) * blocks) begin
+      sq_tb_error($sformatf("micro-op cache served %0d of %0d blocks, below %0d %%", hits, blocks,
+                            uopc_hit_min_pct));
+    end
+  endfunction
+
+  // uopc_hit_wait_max: every block that hit the micro-op cache reaches the port within the bound
+  // when the back end stayed ready and no redirect came since its lookup
+  function automatic void bound_uopc_hit_wait();
+    int unsigned bound;
+    int sorted[$];
+    if (!$value$plusargs("uopc_hit_wait_max=%d", bound)) return;
+    if (u_backend.hit_waits.size() == 0) begin
+      sq_tb_error("uopc_hit_wait_max: no micro-op cache hit was measured");
+      return;
+    end
+    sorted = u_backend.hit_waits;
+    sorted.sort();
+    $display("MEASURE micro-op cache hit to port [%s]: min %0d, median %0d, max %0d cycles %s %0d",
+             knobs.make_target, sorted[0], sorted[sorted.size()/2], sorted[$], "over",
+             sorted.size());
+    if (sorted[$] > int'(bound)) begin
+      sq_tb_error($sformatf(
+                  "a micro-op cache hit took %0d cycles to the port, bound %0d", sorted[$], bound));
+    end
+  endfunction
+
   // ret_mispredict_slack: back-end mispredicts of returns stay within the reference model's count
   // plus the slack, so a return-stack action that fetch failed to repair shows up
   function automatic void bound_return_mispredicts();
@@ -392,6 +468,8 @@ module tb;
                u_backend.penalties_refill);
     end
     bound_uopc_penalty();
+    bound_uopc_share();
+    bound_uopc_hit_wait();
     if (knobs.ctrl[7]) prefetch = "on";
     else prefetch = "off";
     $display("MEASURE demand misses [%s]: %0d in %0d instructions, %s per thousand, %s %s",
@@ -460,6 +538,7 @@ module tb;
       end
     join_any
     repeat (20) @(posedge clk);
+    wait (!share_sampling);
     check_counters();
     report();
     sq_tb_cover_pkg::sq_tb_cover_check(knobs.make_target);
