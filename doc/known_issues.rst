@@ -58,8 +58,9 @@ targets below has had two rounds of work, and the figures are the best measured.
   branches of one packet share a table-0 row and slot, neither entry becomes useful, and the
   specified allocation never moves up to table 1. The design avoids this only because an
   allocation there leaves a slot alone when its read finds the useful bit set.
-- ``.ci/run`` takes about 25 minutes on this machine, within the half hour that CI aims at once
-  coverage and formal are in. The rows run once, instrumented for coverage.
+- ``.ci/run`` took 1,298 s (about 22 minutes) on this machine, within the half hour that CI aims
+  at once coverage and formal are in, but above the ten minutes of the first landings. The rows run
+  once, instrumented for coverage.
 - The plan's flop line for history buffer, folds, return stack and checkpoint copies is 1.5 Kbit
   in the small build; the design uses 1,537 bits plus 49 for S2's return-stack action. The build's
   total stays under its 24 Kbit limit.

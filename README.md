@@ -133,7 +133,8 @@ table. The team's tools and their versions are described in `tools/README.rst`.
 - `rtl/`: the design, with `rtl/sq_ifu.f` as its file list; `sq_pkg.sv` holds the configuration
   and every shared type.
 - `dv/`: the top-level testbench (`dv/tb`), the reference model (`dv/ref`), unit testbenches
-  (`dv/unit`), test programs (`dv/tests/cases`), SRAM macro models and the mutant scripts.
+  (`dv/unit`), test programs (`dv/tests/cases`), SRAM macro models, the coverage report
+  (`dv/cov`), the formal harnesses (`dv/formal`) and the mutant scripts.
 - `doc/`: the specification, the interface, the design review and the known issues.
 - `syn/`: timing constraints. `tools/`: the rules that call the team's tools. `sw/`: the register
   header.
