@@ -32,16 +32,16 @@ targets below has had two rounds of work, and the figures are the best measured.
   analysed, and the rows with ITLB misses (``events``, ``sv39``) reach 17 and 18, because the
   testbench counts a target that missed the ITLB as an instruction-cache hit.
 - Delivery of at least 90 % of the decode width from the micro-op cache is met by ``loop_rvc``,
-  ``loop_full``, ``loop_saxpy`` and ``loop_crc`` in both builds, and missed by ``loop_matmul``
-  (89.9 % large, 86.5 % small) although its blocks average 8.5 and 4.3 micro-ops. It reached 91.5 %
-  in the large build before the bimodal update filter was changed, and the second design review
-  shows how resent updates of a loop exit can take S0 holds (below). The rows measure with a back
-  end that commits every cycle.
+  ``loop_full``, ``loop_saxpy`` and ``loop_crc`` in both builds and by ``loop_matmul`` in the
+  large build (91.3 %), and missed by ``loop_matmul_small`` (86.3 %) although its blocks average
+  4.3 micro-ops. The loss has not been analysed; the second design review shows how resent updates
+  of a loop exit can take S0 holds (below). The rows measure with a back end that commits every
+  cycle.
 - Conditional MPKI at most 5 % above the reference model is met on ``sort``, ``recurse``,
   ``databranch``, ``threebr_small``, ``bytecode_small``, ``treewalk``, ``deeprec``, ``bigloop``
   and ``bankloop_small``, and missed on ``interp`` (1.20 times the reference in both builds),
-  ``recurse_small`` (1.11), ``twosite`` (2.00 and 1.43), ``threebr`` (2.06), ``bytecode`` (1.29),
-  ``treewalk_small`` (1.27), ``dispatch`` (1.05) and ``bankloop`` (1.38). On ``interp``,
+  ``recurse_small`` (1.06), ``twosite`` (2.00 and 1.43), ``threebr`` (2.13), ``bytecode`` (1.28),
+  ``treewalk_small`` (1.053), ``dispatch`` (1.10 and 1.051) and ``bankloop`` (1.38). On ``interp``,
   ``twosite``, ``bytecode`` and ``dispatch`` both figures are below 0.5 per 1,000 instructions,
   where a few dozen mispredicts decide the ratio. The reference model updates at once on the
   committed stream, while the design updates at commit through queues, about 48 blocks later, and
@@ -52,7 +52,7 @@ targets below has had two rounds of work, and the figures are the best measured.
   burst of about 20 mispredicts long after warm-up).
 - At most 0.7 times the gshare of equal storage is met on ``interp``, ``twosite``, ``bytecode``,
   ``treewalk`` and ``dispatch``, and missed on ``sort`` (0.71 and 0.73), ``recurse`` (0.77 and
-  0.74), ``threebr`` (1.71 and 1.24) and ``bankloop`` (1.70 and 1.13). On ``bankloop`` the
+  0.71), ``threebr`` (1.76 and 1.24) and ``bankloop`` (1.70 and 1.13). On ``bankloop`` the
   reference model itself gets 1.23 times the gshare in the large build. On ``threebr_small`` and
   ``bankloop_small`` the reference model gets 13.2 and 8.7 against gshare's 0.97 and 0.22: two
   branches of one packet share a table-0 row and slot, neither entry becomes useful, and the

@@ -68,7 +68,7 @@ Figures come from the `MEASURE` lines of `make test` and from `make synth`. Miss
 | redirect penalty on a micro-op cache hit, `penalty` rows (min, median, max) | 4, 4, 5 | 4, 4, 7 | 4 | `make test` |
 | redirect penalty on an instruction-cache hit, `penalty` rows | 4, 4, 6 | 4, 4, 7 | 8 | `make test` |
 | delivery over 10,000 cycles: `loop_rvc`, `loop_full` | 100.0, 96.9 % | 100.0, 96.9 % | 90 % | `make test` |
-| delivery: `loop_saxpy`, `loop_crc`, `loop_matmul` (C, -O2) | 92.4, 95.2, 89.9 % | 97.5, 98.9, 86.5 % | 90 % | `make test` |
+| delivery: `loop_saxpy`, `loop_crc`, `loop_matmul` (C, -O2) | 92.4, 95.2, 91.3 % | 97.5, 98.9, 86.3 % | 90 % | `make test` |
 | demand misses per 1,000 instructions, `bigloop`, prefetch on / off | 108.8 / 249.4 | 79.9 / 265.6 | none | `make test` |
 | bimodal update drops, `bankloop` rows | 0 of 42,009 | 0 of 49,506 | 0 | `make test` |
 
@@ -79,22 +79,22 @@ the gshare ratio.
 
 | program | large: design, reference, gshare | small: design, reference, gshare | carries the gshare ratio |
 |---|---|---|---|
-| `sort` | 35.11, 34.04, 49.38 | 34.63, 33.94, 47.55 | yes |
+| `sort` | 35.18, 34.04, 49.38 | 34.75, 33.94, 47.55 | yes |
 | `interp` | 0.04, 0.03, 0.12 | 0.04, 0.03, 0.11 | yes |
-| `recurse` | 2.30, 2.42, 2.99 | 2.18, 1.96, 2.93 | yes |
-| `databranch` | 47.93, 46.29, 58.33 | 59.58, 56.88, 63.26 | no (random data) |
+| `recurse` | 2.31, 2.42, 2.99 | 2.08, 1.96, 2.93 | yes |
+| `databranch` | 48.03, 46.29, 58.33 | 59.58, 56.88, 63.26 | no (random data) |
 | `twosite` | 0.15, 0.07, 0.40 | 0.11, 0.07, 0.38 | yes |
-| `threebr` | 1.65, 0.80, 0.97 | 1.20, 13.22, 0.97 | yes |
+| `threebr` | 1.70, 0.80, 0.97 | 1.20, 13.22, 0.97 | yes |
 | `bytecode` | 0.27, 0.21, 4.01 | 0.26, 1.66, 5.44 | yes |
-| `treewalk` | 5.96, 5.76, 29.61 | 24.03, 18.85, 39.39 | yes |
-| `deeprec` | 40.84, 40.17, 49.92 | 40.85, 40.31, 47.69 | no (random data) |
+| `treewalk` | 5.98, 5.76, 29.61 | 19.86, 18.85, 39.39 | yes |
+| `deeprec` | 40.84, 40.17, 49.92 | 40.61, 40.31, 47.69 | no (random data) |
 | `dispatch` | 0.04, 0.04, 2.41 | 0.04, 0.04, 2.41 | yes |
 | `bigloop` | 82.81, 82.71, 82.60 | 82.74, 82.71, 82.89 | no (random data) |
 | `bankloop` | 0.37, 0.27, 0.22 | 0.25, 8.69, 0.22 | yes |
 
 Return and indirect-jump target mispredicts per 1,000 instructions, design and reference model
-(`make test`): `recurse` returns 1.25 and 0.63 large, 1.08 and 0.63 small; `deeprec` returns 4.35
-and 3.79 large, 7.54 and 7.19 small; `dispatch` indirect jumps 8.43 and 8.43 large, 10.95 and
+(`make test`): `recurse` returns 1.27 and 0.63 large, 1.05 and 0.63 small; `deeprec` returns 4.35
+and 3.79 large, 7.52 and 7.19 small; `dispatch` indirect jumps 8.43 and 8.43 large, 10.95 and
 15.58 small; `interp` indirect jumps 38.1 and 38.2 large, 38.3 and 38.3 small.
 
 ## Building and testing
