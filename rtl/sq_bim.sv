@@ -276,8 +276,19 @@ module sq_bim
   // Bucket counts. Two branches of one update can share a bucket, so each count can move by two
   // in a cycle.
   logic queue_push;
+  logic [Banks-1:0][1:0][BucketBits-1:0] written_bucket;
 
   assign queue_push = update_send && !queue_drop;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      for (int unsigned slot = 0; slot < 2; slot++) begin
+        written_bucket[bank][slot] = bucket_of(
+            BankBits'(bank), issue_row[bank][HashBits-1:0], bank_written[bank][slot].offset
+        );
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -294,11 +305,8 @@ module sq_bim
               update_bucket[slot] == BucketBits'(bucket)) begin
             queued_add = queued_add + 1'b1;
           end
-          if (bank_written[bucket%Banks][slot].valid && bucket_of(
-                  BankBits'(bucket % Banks),
-                  issue_row[bucket%Banks][HashBits-1:0],
-                  bank_written[bucket%Banks][slot].offset
-              ) == BucketBits'(bucket)) begin
+          if (bank_written[bucket%Banks][slot].valid &&
+              written_bucket[bucket%Banks][slot] == BucketBits'(bucket)) begin
             written_add = written_add + 1'b1;
           end
         end

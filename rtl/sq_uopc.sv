@@ -317,6 +317,26 @@ module sq_uopc
   logic line_short;
   sq_hw_t serve_end;
 
+  // Rest of a block from the halfword after its served end, with the end and target of its check
+  function automatic sq_fetch_block_t rest_block(
+      input sq_ftq_idx_t ftq_idx,
+      input logic [VaddrBits-PacketBits-1:0] packet,
+      input sq_hw_t served_end,
+      input sq_pred_t pred,
+      input logic taken,
+      input sq_hw_t end_offset,
+      input sq_vaddr_t target);
+    sq_fetch_block_t rest;
+    rest = '0;
+    rest.ftq_idx = ftq_idx;
+    rest.start_pc = {packet, SlotBits'(served_end + 1'b1), 1'b0};
+    rest.next_pc = target;
+    rest.pred = pred;
+    rest.pred.taken = taken;
+    rest.pred.end_offset = end_offset;
+    return rest;
+  endfunction
+
   // Valid bits: the fill sets, then evictions and fence.i clear. A line whose block starts with an
   // edge instruction from the previous cache line also goes with any way of that line's set.
   logic evict_hits[Sets][Ways];
@@ -472,17 +492,15 @@ module sq_uopc
   assign hit_o = enable_i && found && (!line_short || partial_ok_i);
   assign hit_partial_o = line_short;
 
-  always_comb begin
-    hit_rest_o = '0;
-    hit_rest_o.ftq_idx = lookup_block_i.ftq_idx;
-    hit_rest_o.start_pc = {
-      lookup_block_i.start_pc[VaddrBits-1:PacketBits], SlotBits'(line0.end_offset + 1'b1), 1'b0
-    };
-    hit_rest_o.next_pc = check_target;
-    hit_rest_o.pred = lookup_block_i.pred;
-    hit_rest_o.pred.taken = check_taken;
-    hit_rest_o.pred.end_offset = check_end;
-  end
+  assign hit_rest_o = rest_block(
+      lookup_block_i.ftq_idx,
+      lookup_block_i.start_pc[VaddrBits-1:PacketBits],
+      line0.end_offset,
+      lookup_block_i.pred,
+      check_taken,
+      check_end,
+      check_target
+  );
 
   // Micro-ops of both lines, packed and cut at the checked end
   logic [CountBits-1:0] count0;
@@ -581,15 +599,15 @@ module sq_uopc
   end
 
   // Rest of the last hit past its served end, with the checked end and target
-  always_comb begin
-    last_rest_o = '0;
-    last_rest_o.ftq_idx = last_idx_q;
-    last_rest_o.start_pc = {last_pc_q[VaddrBits-1:PacketBits], SlotBits'(last_end_q + 1'b1), 1'b0};
-    last_rest_o.next_pc = last_check_target;
-    last_rest_o.pred = s2_pred_i;
-    last_rest_o.pred.taken = last_check_taken;
-    last_rest_o.pred.end_offset = last_check_end;
-  end
+  assign last_rest_o = rest_block(
+      last_idx_q,
+      last_pc_q[VaddrBits-1:PacketBits],
+      last_end_q,
+      s2_pred_i,
+      last_check_taken,
+      last_check_end,
+      last_check_target
+  );
 
   // Build mode: after a miss only taken and redirect targets are looked up
   logic build_q;
