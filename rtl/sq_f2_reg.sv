@@ -68,14 +68,10 @@ module sq_f2_reg
   logic adopt_target;
   sq_fetch_block_t block_final;
 
-  function automatic logic killed_by(input sq_ftq_idx_t idx);
-    return sq_squashes_block(redirect_i, idx, ftq_head_i, Cfg.FtqEntries);
-  endfunction
-
   assign in_ready_o = live_q && (!valid_q || out_ready_i);
   assign take = in_valid_i && in_ready_o;
-  assign in_killed = killed_by(in_block_i.ftq_idx);
-  assign held_killed = killed_by(block_q.ftq_idx);
+  assign in_killed = sq_squashes_block(redirect_i, in_block_i.ftq_idx, ftq_head_i, Cfg.FtqEntries);
+  assign held_killed = sq_squashes_block(redirect_i, block_q.ftq_idx, ftq_head_i, Cfg.FtqEntries);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -141,10 +141,6 @@ module sq_fetch
     F1Fault  = 3'd5
   } f1_state_e;
 
-  function automatic logic killed(input sq_ftq_idx_t idx);
-    return sq_squashes_block(redirect_i, idx, ftq_head_i, Cfg.FtqEntries);
-  endfunction
-
   // F1 registers
   logic run_q;
   logic halt_q;
@@ -306,6 +302,18 @@ module sq_fetch
   logic f1_rest_q;
   logic rest_named;
   logic rest_cancel;
+  logic f0_squashed;
+  logic f1_squashed;
+  logic rest_squashed;
+
+  // Blocks squashed by this cycle's redirect
+  assign f0_squashed = sq_squashes_block(redirect_i, f0_block.ftq_idx, ftq_head_i, Cfg.FtqEntries);
+  assign f1_squashed = sq_squashes_block(
+      redirect_i, f1_block_q.ftq_idx, ftq_head_i, Cfg.FtqEntries
+  );
+  assign rest_squashed = sq_squashes_block(
+      redirect_i, rest_block_q.ftq_idx, ftq_head_i, Cfg.FtqEntries
+  );
 
   // The back end has seen only the served part of a lengthened hit, so a back-end redirect that
   // names the block removes its rest wherever it is
@@ -314,7 +322,7 @@ module sq_fetch
 
   assign f1_offer = f1_valid_q &&
       ((f1_state_q == F1Lookup && hit && !uopc_wait) || f1_state_q == F1Fault);
-  assign f1_kill = f1_valid_q && (killed(f1_block_q.ftq_idx) || (f1_rest_q && rest_named));
+  assign f1_kill = f1_valid_q && (f1_squashed || (f1_rest_q && rest_named));
 
   // Ready ignores the redirect; a block taken in a redirect cycle is dropped below
   assign f1_go = f1_offer && f2_ready_i;
@@ -323,7 +331,7 @@ module sq_fetch
   // goes first
   assign fetch_ready_o = f0_ready && !rest_pending_q && !partial_go;
   assign f0_accept = f0_valid && f0_ready && !partial_go;
-  assign f0_kill = killed(f0_block.ftq_idx) || (rest_pending_q && (rest_named || rest_cancel));
+  assign f0_kill = f0_squashed || (rest_pending_q && (rest_named || rest_cancel));
   assign uopc_miss_go = f1_go && f1_state_q == F1Lookup && f1_lookup_q;
 
   // The offer does not wait for the kill: pre-decode's redirect is built from this handshake and
@@ -538,10 +546,10 @@ module sq_fetch
       rest_live_q <= 1'b1;
       rest_dead_q <= 1'b0;
     end else begin
-      if (f0_accept || killed(rest_block_q.ftq_idx) || rest_named || rest_cancel) begin
+      if (f0_accept || rest_squashed || rest_named || rest_cancel) begin
         rest_pending_q <= 1'b0;
       end
-      if (rest_left_i || killed(rest_block_q.ftq_idx) || rest_cancel) begin
+      if (rest_left_i || rest_squashed || rest_cancel) begin
         rest_live_q <= 1'b0;
       end else if (rest_named) begin
         if (f1_go && f1_rest_q) rest_dead_q <= 1'b1;

@@ -215,6 +215,12 @@ module sq_ftq
   entry_t pc_rd_entry;
   entry_t pc_rd_following_entry;
 
+  // A row past the last entry reads as zero, so that no read of the arrays is undefined. The
+  // assertions below keep every index that the queue produces in range.
+  function automatic logic fits(input entry_t entry);
+    return 32'(entry) < Entries;
+  endfunction
+
   assign ifu_following = sq_ftq_next(ifu_q.idx, Entries);
   assign update_following = sq_ftq_next(update_out_idx_q, Entries);
   assign pc_rd_following = sq_ftq_next(pc_rd_idx_q, Entries);
@@ -262,10 +268,15 @@ module sq_ftq
       fetch_block_o.pred = alloc_pred_i;
     end else begin
       fetch_block_o.ftq_idx = ifu_q.idx;
-      fetch_block_o.start_pc = {start_pc_q[ifu_entry], 1'b0};
-      fetch_block_o.next_pc =
-          next_pc_of(ifu_following, bpu_q.idx, alloc_pc_i, start_pc_q[ifu_following_entry]);
-      fetch_block_o.pred = pred_load(pred_q[ifu_entry]);
+      fetch_block_o.start_pc = {(fits(ifu_entry) ? start_pc_q[ifu_entry] : '0), 1'b0};
+      fetch_block_o.next_pc = next_pc_of(
+        ifu_following,
+        bpu_q.idx,
+        alloc_pc_i,
+        (fits(
+          ifu_following_entry) ? start_pc_q[ifu_following_entry] : '0)
+      );
+      fetch_block_o.pred = pred_load(fits(ifu_entry) ? pred_q[ifu_entry] : '0);
     end
   end
 
@@ -284,6 +295,8 @@ module sq_ftq
   // Corrected end of the redirected block. Offsets are compared as offset + 1 so that the edge
   // offset -1 becomes 0 and everything stays unsigned.
   logic [PcBits-1:0] redirect_start;
+  cfi_t [1:0] redirect_cfi;
+  logic redirect_summary_valid;
   logic [1:0] cfi_valid;
   logic [1:0][OffsetBits-1:0] cfi_plus;
   pred_t redirect_base;
@@ -297,12 +310,18 @@ module sq_ftq
   sq_vaddr_t redirect_old_next;
   logic redirect_changes;
 
-  assign redirect_start = start_pc_q[redirect_entry];
+  assign redirect_start = fits(redirect_entry) ? start_pc_q[redirect_entry] : '0;
+  assign redirect_cfi = fits(redirect_entry) ? summary_q[redirect_entry].cfi : '0;
+  assign redirect_summary_valid = fits(redirect_entry) && summary_valid_q[redirect_entry];
   for (genvar i = 0; i < 2; i++) begin : g_cfi
-    assign cfi_valid[i] = summary_q[redirect_entry].cfi[i].valid;
-    assign cfi_plus[i]  = OffsetBits'(summary_q[redirect_entry].cfi[i].offset) + 1'b1;
+    assign cfi_valid[i] = redirect_cfi[i].valid;
+    assign cfi_plus[i]  = OffsetBits'(redirect_cfi[i].offset) + 1'b1;
   end
-  assign redirect_base = redirect_s2_same ? pred_store(s2_pred_i) : pred_q[redirect_entry];
+  assign redirect_base = redirect_s2_same ? pred_store(
+      s2_pred_i
+  ) : (fits(
+      redirect_entry
+  ) ? pred_q[redirect_entry] : '0);
   assign offset_plus = OffsetBits'(redirect_i.offset) + 1'b1;
   assign start_plus = OffsetBits'(redirect_start[HwIdxBits-1:0]) + 1'b1;
   assign target_plus = OffsetBits'(redirect_i.target[HwIdxBits:1]) + 1'b1;
@@ -316,7 +335,8 @@ module sq_ftq
       redirect_following.idx,
       bpu_q.idx,
       alloc_pc_i,
-      start_pc_q[redirect_following.idx[EntryBits-1:0]]
+      (fits(
+          redirect_following.idx[EntryBits-1:0]) ? start_pc_q[redirect_following.idx[EntryBits-1:0]] : '0)
   );
   assign redirect_changes = (redirect_i.taken != redirect_base.taken) ||
       (hw_idx_t'(redirect_i.offset) != redirect_base.end_offset) ||
@@ -387,15 +407,14 @@ module sq_ftq
     redirect_bits = '0;
     redirect_end_kind = SqCfiNone;
     for (int i = 0; i < 2; i++) begin
-      cfi_in[i] = summary_valid_q[redirect_entry] && !redirect_empty && cfi_valid[i] &&
+      cfi_in[i] = redirect_summary_valid && !redirect_empty && cfi_valid[i] &&
           cfi_plus[i] <= end_plus;
       cfi_at_end[i] = cfi_in[i] && cfi_plus[i] == end_plus;
-      if (cfi_in[i] && summary_q[redirect_entry].cfi[i].kind == SqCfiBranch) begin
+      if (cfi_in[i] && redirect_cfi[i].kind == SqCfiBranch) begin
         redirect_bits.bits[redirect_bits.count[0]] = redirect_pred.taken && cfi_at_end[i];
         redirect_bits.count = redirect_bits.count + 1'b1;
       end
-      if (cfi_at_end[i] && redirect_pred.taken)
-        redirect_end_kind = summary_q[redirect_entry].cfi[i].kind;
+      if (cfi_at_end[i] && redirect_pred.taken) redirect_end_kind = redirect_cfi[i].kind;
     end
     redirect_act.op = sq_ras_op(redirect_end_kind);
     if (redirect_pred.end_offset == hw_idx_t'(Halfwords - 1)) begin
@@ -456,6 +475,7 @@ module sq_ftq
   assign update_row = BankAddrBits'({update_ptr_q.idx[FtqIdxBits-1:2], update_ptr_q.idx[0]});
 
   logic update_pending;
+  logic update_ptr_summary_valid;
   logic update_wanted;
   logic update_skip;
   logic update_read;
@@ -466,8 +486,9 @@ module sq_ftq
   logic update_out_valid_q;
 
   assign update_pending = (update_ptr_q != head_q);
-  assign update_wanted = update_pending && summary_valid_q[update_ptr_entry];
-  assign update_skip = update_pending && !summary_valid_q[update_ptr_entry];
+  assign update_ptr_summary_valid = fits(update_ptr_entry) && summary_valid_q[update_ptr_entry];
+  assign update_wanted = update_pending && update_ptr_summary_valid;
+  assign update_skip = update_pending && !update_ptr_summary_valid;
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     logic req;
@@ -585,22 +606,27 @@ module sq_ftq
   pred_t update_pred;
   summary_t update_summary;
 
-  assign update_pred = pred_q[update_entry];
-  assign update_summary = summary_q[update_entry];
+  assign update_pred = fits(update_entry) ? pred_q[update_entry] : '0;
+  assign update_summary = fits(update_entry) ? summary_q[update_entry] : '0;
 
   always_comb begin
     update_o.valid = update_out_valid_q;
-    update_o.pc = {start_pc_q[update_entry], 1'b0};
+    update_o.pc = {(fits(update_entry) ? start_pc_q[update_entry] : '0), 1'b0};
     update_o.pd = summary_load(update_summary);
     update_o.taken = update_pred.taken;
     update_o.end_offset = sq_hw_t'(update_pred.end_offset);
-    update_o.target =
-        next_pc_of(update_following, bpu_q.idx, alloc_pc_i, start_pc_q[update_following_entry]);
+    update_o.target = next_pc_of(
+      update_following,
+      bpu_q.idx,
+      alloc_pc_i,
+      (fits(
+        update_following_entry) ? start_pc_q[update_following_entry] : '0)
+    );
     for (int i = 0; i < 2; i++) begin
       update_o.br_taken[i] = update_pred.taken && update_summary.cfi[i].valid &&
           (update_pred.end_offset == update_summary.cfi[i].offset);
     end
-    update_o.mispredict = mispredict_q[update_entry];
+    update_o.mispredict = fits(update_entry) && mispredict_q[update_entry];
     update_o.pred_slots = pred_load(update_pred).slots;
     update_o.meta = bank_rdata[update_out_idx_q[1]];
   end
@@ -612,9 +638,13 @@ module sq_ftq
     else pc_rd_idx_q <= pc_rd_idx_i;
   end
 
-  assign pc_rd_start_o = {start_pc_q[pc_rd_entry], 1'b0};
+  assign pc_rd_start_o = {(fits(pc_rd_entry) ? start_pc_q[pc_rd_entry] : '0), 1'b0};
   assign pc_rd_next_o = next_pc_of(
-      pc_rd_following, bpu_q.idx, alloc_pc_i, start_pc_q[pc_rd_following_entry]
+      pc_rd_following,
+      bpu_q.idx,
+      alloc_pc_i,
+      (fits(
+          pc_rd_following_entry) ? start_pc_q[pc_rd_following_entry] : '0)
   );
 
   // Assertions
@@ -673,8 +703,16 @@ module sq_ftq
   a_pointer_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       update_ptr_q.idx < FtqIdxBits'(Entries) && head_q.idx < FtqIdxBits'(Entries) &&
-      ifu_q.idx < FtqIdxBits'(Entries) && bpu_q.idx < FtqIdxBits'(Entries))
+      ifu_q.idx < FtqIdxBits'(Entries) && bpu_q.idx < FtqIdxBits'(Entries) &&
+      update_out_idx_q < FtqIdxBits'(Entries) && pc_rd_idx_q < FtqIdxBits'(Entries))
   else $error("FTQ pointer out of range");
+
+  a_port_index_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!redirect_i.valid || redirect_i.ftq_idx < FtqIdxBits'(Entries)) &&
+      (!s2_valid_i || s2_idx_i < FtqIdxBits'(Entries)) &&
+      (!pd_summary_valid_i || pd_summary_idx_i < FtqIdxBits'(Entries)))
+  else $error("FTQ port index out of range");
 
   a_pointer_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
