@@ -4,12 +4,22 @@ set input_max 800
 set input_min 50
 set output_max 800
 set output_min 50
+set max_fanout 16
+set max_transition 320
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
-# Reset is released synchronously outside the block and is not buffered before placement.
-set_input_delay -max $input_max -clock clk [all_inputs]
-set_input_delay -min $input_min -clock clk [all_inputs]
+# Port delays
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -max $input_max -clock clk $data_inputs
+set_input_delay -min $input_min -clock clk $data_inputs
 set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
+
+# Design rules
+set_max_fanout $max_fanout [current_design]
+set_max_transition $max_transition [current_design]
+
+# Reset is released synchronously outside the block and is not buffered before placement, so
+# its recovery and removal checks mean nothing until layout has built the reset tree.
 set_false_path -from [get_ports rst_ni]

@@ -1,0 +1,49 @@
+#!/usr/bin/env bash
+# Worst setup path of a report written by sta.tcl
+# Usage: check_sta.sh REPORT BUILD. Exits 1 on a missing or unparsed report, a constraint
+# problem, an error of the timer, or negative setup slack.
+set -euo pipefail
+report=$1
+build=$2
+
+fail() {
+  echo "check_sta: build $build: $1 ($report)" >&2
+  exit 1
+}
+
+section() {
+  sed -n "/^== $1\$/,/^== end $1\$/p" "$report" | grep -v '^=='
+}
+
+[ -s "$report" ] || fail "no timing report"
+if grep -q '^Error' "$report"; then
+  grep '^Error' "$report" >&2
+  fail "the timer stopped on an error"
+fi
+grep -q '^== end check_setup$' "$report" || fail "the constraint checks did not finish"
+grep -q '^== end check_types$' "$report" || fail "the limit checks did not finish"
+
+# Unclocked registers, unconstrained endpoints and loops
+problems=$(section check_setup | grep -c . || true)
+if [ "$problems" -ne 0 ]; then
+  section check_setup | head -20 >&2
+  fail "$problems lines of constraint problems"
+fi
+
+start=$(sed -nE 's/^Startpoint: ([^ ]+).*/\1/p' "$report" | head -1)
+end=$(sed -nE 's/^Endpoint: ([^ ]+).*/\1/p' "$report" | head -1)
+path_slack=$(sed -nE 's/^ *(-?[0-9]+\.[0-9]+) +slack \((MET|VIOLATED)\)$/\1/p' "$report" | head -1)
+setup=$(sed -nE 's/^worst slack max (-?[0-9]+\.[0-9]+)$/\1/p' "$report")
+hold=$(sed -nE 's/^worst slack min (-?[0-9]+\.[0-9]+)$/\1/p' "$report")
+tns=$(sed -nE 's/^tns max (-?[0-9]+\.[0-9]+)$/\1/p' "$report")
+[ -n "$start" ] && [ -n "$end" ] || fail "no worst path"
+[ -n "$path_slack" ] && [ -n "$setup" ] && [ -n "$hold" ] && [ -n "$tns" ] || fail "no slack figures"
+[ "$path_slack" = "$setup" ] || fail "the worst path ($path_slack ps) is not the worst slack ($setup ps)"
+over=$(section check_types | grep -c 'VIOLATED' || true)
+
+echo "build $build: static timing setup slack $setup ps at 2500 ps, total negative $tns ps (make synth)"
+echo "build $build: worst setup path from $start to $end"
+echo "build $build: hold slack $hold ps with an ideal clock, $over pins over the slew, load or fan-out limits"
+if awk -v s="$setup" 'BEGIN { exit !(s < 0) }'; then
+  fail "negative setup slack"
+fi
