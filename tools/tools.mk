@@ -3,6 +3,8 @@
 
 GATESYN ?= gatesyn
 POPPY ?= poppy
+STA ?= sta
+STA_PATHS ?= 50
 
 ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 ASAP7_CELL_LIBS := \
@@ -13,6 +15,9 @@ ASAP7_CELL_LIBS := \
 	$(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
 ASAP7_MACRO_LIBS := $(wildcard $(ASAP7_LIB_DIR)/fakeram*.lib)
 GATESYN_DONT_USE := --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*'
+# Buffer trees to register and macro data pins are built in synthesis, not left to layout, so
+# that the static timer sees the loads of the macro address and data nets.
+GATESYN_FIGURES := --figures 'pin_trees 16'
 
 # elab: the whole design is read and built; latches, combinational loops, undriven and
 # multiply driven nets are refused. The macro models are trusted stand-ins for the library cells.
@@ -26,17 +31,23 @@ tool-elab-%:
 	@grep -E '^(ERROR|Warning)' $(BUILD_DIR)/elab/$*/lint.log || true
 	@tools/check_elab.sh $(BUILD_DIR)/elab/$*/lint.log
 
-# synth: full-size synthesis at the slow corner; the register count is the flop figure.
+# synth: full-size synthesis at the slow corner; the register count is the flop figure. The
+# netlist is then timed by the static timer against the same constraints.
 .PHONY: tool-synth-%
 tool-synth-%:
 	@mkdir -p $(BUILD_DIR)/syn/$*
 	TMPDIR=/tmp $(GATESYN) --top sq_ifu_$* \
 		$(foreach l,$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS),--lib $(l)) \
-		$(GATESYN_DONT_USE) --threads $(NPROC) --sdc syn/sq_ifu.sdc --same-polarity \
+		$(GATESYN_DONT_USE) $(GATESYN_FIGURES) --threads $(NPROC) --sdc syn/sq_ifu.sdc --same-polarity \
 		-o $(BUILD_DIR)/syn/$*/sq_ifu_$*.v -F $(RTL_DIR)/sq_ifu.f \
 		> $(BUILD_DIR)/syn/$*/synth.log 2>&1 || { tail -40 $(BUILD_DIR)/syn/$*/synth.log; exit 1; }
 	@tools/flop_report.sh $(BUILD_DIR)/syn/$*/synth.log $* > $(BUILD_DIR)/syn/$*/flops.txt
 	@cat $(BUILD_DIR)/syn/$*/flops.txt
+	STA_LIBS="$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)" STA_NETLIST=$(BUILD_DIR)/syn/$*/sq_ifu_$*.v \
+		STA_TOP=sq_ifu_$* STA_SDC=syn/sq_ifu.sdc STA_PATHS=$(STA_PATHS) \
+		$(STA) -no_init -no_splash -exit syn/sta.tcl > $(BUILD_DIR)/syn/$*/sta.rpt 2>&1 \
+		|| { tail -20 $(BUILD_DIR)/syn/$*/sta.rpt; exit 1; }
+	@syn/check_sta.sh $(BUILD_DIR)/syn/$*/sta.rpt $*
 
 # One test under the team simulator
 .PHONY: tool-sim
