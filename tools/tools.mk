@@ -41,9 +41,10 @@ tool-synth-%:
 		$(GATESYN_DONT_USE) $(GATESYN_FIGURES) --threads $(NPROC) --sdc syn/sq_ifu.sdc --same-polarity \
 		-o $(BUILD_DIR)/syn/$*/sq_ifu_$*.v -F $(RTL_DIR)/sq_ifu.f \
 		> $(BUILD_DIR)/syn/$*/synth.log 2>&1 || { tail -40 $(BUILD_DIR)/syn/$*/synth.log; exit 1; }
-	@tools/flop_report.sh $(BUILD_DIR)/syn/$*/synth.log $* > $(BUILD_DIR)/syn/$*/flops.txt
+	@tools/flop_report.sh $(BUILD_DIR)/syn/$*/synth.log $* $(BUILD_DIR)/syn/$*/sq_ifu_$*.v \
+		> $(BUILD_DIR)/syn/$*/flops.txt
 	@cat $(BUILD_DIR)/syn/$*/flops.txt
-	STA_LIBS="$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)" STA_NETLIST=$(BUILD_DIR)/syn/$*/sq_ifu_$*.v \
+	@STA_LIBS="$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)" STA_NETLIST=$(BUILD_DIR)/syn/$*/sq_ifu_$*.v \
 		STA_TOP=sq_ifu_$* STA_SDC=syn/sq_ifu.sdc STA_PATHS=$(STA_PATHS) \
 		$(STA) -no_init -no_splash -exit syn/sta.tcl > $(BUILD_DIR)/syn/$*/sta.rpt 2>&1 \
 		|| { tail -20 $(BUILD_DIR)/syn/$*/sta.rpt; exit 1; }
