@@ -32,11 +32,12 @@ tool-elab-%:
 	@tools/check_elab.sh $(BUILD_DIR)/elab/$*/lint.log
 
 # synth: full-size synthesis at the slow corner; the register count is the flop figure. The
-# netlist is then timed by the static timer against the same constraints.
+# netlist is then timed by the static timer against the same constraints. Both run before
+# placement, which the constraints are told by PRE_LAYOUT_TIMING.
 .PHONY: tool-synth-%
 tool-synth-%:
 	@mkdir -p $(BUILD_DIR)/syn/$*
-	TMPDIR=/tmp $(GATESYN) --top sq_ifu_$* \
+	PRE_LAYOUT_TIMING=1 TMPDIR=/tmp $(GATESYN) --top sq_ifu_$* \
 		$(foreach l,$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS),--lib $(l)) \
 		$(GATESYN_DONT_USE) $(GATESYN_FIGURES) --threads $(NPROC) --sdc syn/sq_ifu.sdc --same-polarity \
 		-o $(BUILD_DIR)/syn/$*/sq_ifu_$*.v -F $(RTL_DIR)/sq_ifu.f \
@@ -44,7 +45,7 @@ tool-synth-%:
 	@tools/flop_report.sh $(BUILD_DIR)/syn/$*/synth.log $* $(BUILD_DIR)/syn/$*/sq_ifu_$*.v \
 		> $(BUILD_DIR)/syn/$*/flops.txt
 	@cat $(BUILD_DIR)/syn/$*/flops.txt
-	@STA_LIBS="$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)" STA_NETLIST=$(BUILD_DIR)/syn/$*/sq_ifu_$*.v \
+	@PRE_LAYOUT_TIMING=1 STA_LIBS="$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)" STA_NETLIST=$(BUILD_DIR)/syn/$*/sq_ifu_$*.v \
 		STA_TOP=sq_ifu_$* STA_SDC=syn/sq_ifu.sdc STA_PATHS=$(STA_PATHS) \
 		$(STA) -no_init -no_splash -exit syn/sta.tcl > $(BUILD_DIR)/syn/$*/sta.rpt 2>&1 \
 		|| { tail -20 $(BUILD_DIR)/syn/$*/sta.rpt; exit 1; }
