@@ -30,9 +30,16 @@ if [ "$problems" -ne 0 ]; then
   fail "$problems lines of constraint problems"
 fi
 
-start=$(sed -nE 's/^Startpoint: ([^ ]+).*/\1/p' "$report" | head -1)
-end=$(sed -nE 's/^Endpoint: ([^ ]+).*/\1/p' "$report" | head -1)
-path_slack=$(sed -nE 's/^ *(-?[0-9]+\.[0-9]+) +slack \((MET|VIOLATED)\)$/\1/p' "$report" | head -1)
+# The worst path of each path group comes before the slack figures
+read -r path_slack start end < <(awk '
+  /^worst slack max/ { exit }
+  /^Startpoint: / { start = $2 }
+  /^Endpoint: / { end = $2 }
+  / slack \((MET|VIOLATED)\)$/ {
+    if (best == "" || $1 + 0 < best + 0) { best = $1; best_start = start; best_end = end }
+  }
+  END { if (best != "") print best, best_start, best_end }
+' "$report") || true
 setup=$(sed -nE 's/^worst slack max (-?[0-9]+\.[0-9]+)$/\1/p' "$report")
 hold=$(sed -nE 's/^worst slack min (-?[0-9]+\.[0-9]+)$/\1/p' "$report")
 tns=$(sed -nE 's/^tns max (-?[0-9]+\.[0-9]+)$/\1/p' "$report")

@@ -20,6 +20,9 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 set_max_fanout $max_fanout [current_design]
 set_max_transition $max_transition [current_design]
 
-# Reset is released synchronously outside the block and is not buffered before placement, so
-# its recovery and removal checks mean nothing until layout has built the reset tree.
-set_false_path -from [get_ports rst_ni]
+# Reset is released synchronously outside the block. Before placement its net is one unbuffered
+# wire, so its recovery and removal checks are cut in synthesis and in the timing of its netlist,
+# which set PRE_LAYOUT_TIMING=1. Layout buffers the reset and times these checks.
+if {[info exists ::env(PRE_LAYOUT_TIMING)] && $::env(PRE_LAYOUT_TIMING)} {
+  set_false_path -from [get_ports rst_ni]
+}
