@@ -45,8 +45,9 @@ tool-synth-%:
 	@tools/flop_report.sh $(BUILD_DIR)/syn/$*/synth.log $* $(BUILD_DIR)/syn/$*/sq_ifu_$*.v \
 		> $(BUILD_DIR)/syn/$*/flops.txt
 	@cat $(BUILD_DIR)/syn/$*/flops.txt
-	@PRE_LAYOUT_TIMING=1 STA_LIBS="$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)" STA_NETLIST=$(BUILD_DIR)/syn/$*/sq_ifu_$*.v \
-		STA_TOP=sq_ifu_$* STA_SDC=syn/sq_ifu.sdc STA_PATHS=$(STA_PATHS) \
+	@PRE_LAYOUT_TIMING=1 STA_LIBS="$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)" \
+		STA_NETLIST=$(BUILD_DIR)/syn/$*/sq_ifu_$*.v STA_TOP=sq_ifu_$* STA_SDC=syn/sq_ifu.sdc \
+		STA_PATHS=$(STA_PATHS) \
 		$(STA) -no_init -no_splash -exit syn/sta.tcl > $(BUILD_DIR)/syn/$*/sta.rpt 2>&1 \
 		|| { tail -20 $(BUILD_DIR)/syn/$*/sta.rpt; exit 1; }
 	@syn/check_sta.sh $(BUILD_DIR)/syn/$*/sta.rpt $*
