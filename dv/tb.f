@@ -7,6 +7,7 @@ dv/tb/sq_tb_axi_mem.sv
 dv/tb/sq_tb_walker.sv
 dv/tb/sq_tb_backend.sv
 dv/tb/sq_tb_regs.sv
+dv/tb/sq_tb_reset_check.sv
 dv/tb/sq_tb_cover_fetch.sv
 dv/tb/sq_tb_cover_predecode.sv
 dv/tb/sq_tb_cover_redirects.sv

@@ -16,8 +16,10 @@ module sq_tb_regs
   localparam logic [11:0] RegCtrl = 12'h008;
   localparam logic [11:0] RegPerfCtrl = 12'h010;
   localparam logic [11:0] RegBlocks = 12'h100;
+  localparam logic [11:0] RegCounterLast = 12'h150;
 
   logic response_due_q;
+  longint unsigned cycles_since_reset;
 
   initial begin
     reg_req_valid_o = 1'b0;
@@ -91,6 +93,28 @@ module sq_tb_regs
     expect_write(RegId, 64'h1, 1);
     expect_write(RegBlocks, 64'h1, 1);
     expect_read(RegId, id_value(fetch_bytes, decode_width), 0);
+    check_counters_reset(decode_width);
+  endtask
+
+  // Every counter is reset, so it reads a known value no larger than the events that fit in the
+  // cycles since reset; an unreset counter reads X from unknown values or a large random value
+  task automatic check_counters_reset(int unsigned decode_width);
+    logic [63:0] rdata;
+    bit error;
+    longint unsigned bound;
+    for (logic [11:0] addr = RegBlocks; addr <= RegCounterLast; addr += 12'h008) begin
+      read(addr, rdata, error);
+      bound = longint'(decode_width) * cycles_since_reset;
+      if ($isunknown(rdata) || error || rdata > bound) begin
+        sq_tb_error($sformatf(
+                    "counter %h read %h error %0d after reset, at most %0d expected",
+                    addr,
+                    rdata,
+                    error,
+                    bound
+                    ));
+      end
+    end
   endtask
 
   // Every request gets exactly one response, one cycle later
@@ -98,7 +122,9 @@ module sq_tb_regs
     if (!rst_ni) begin
       if (reg_rsp_valid_i) sq_tb_error("register response during reset");
       response_due_q <= 1'b0;
+      cycles_since_reset <= 0;
     end else begin
+      cycles_since_reset <= cycles_since_reset + 1;
       if (reg_rsp_valid_i !== response_due_q) begin
         sq_tb_error($sformatf(
                     "register response valid %b, expected %b", reg_rsp_valid_i, response_due_q));

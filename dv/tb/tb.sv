@@ -174,6 +174,23 @@ module tb;
       .reg_rsp_i      (reg_rsp)
   );
 
+  // Unknown values on the handshake outputs; gate-level runs start from X and say so
+  sq_tb_reset_check #(
+      .DecodeWidth(DecodeWidth)
+  ) u_reset_check (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .uop_valid_i    (uop_valid),
+      .uop_i          (uop),
+      .tlb_req_valid_i(tlb_req_valid),
+      .tlb_req_i      (tlb_req),
+      .axi_ar_valid_i (axi_ar_valid),
+      .axi_ar_i       (axi_ar),
+      .axi_r_ready_i  (axi_r_ready),
+      .reg_rsp_valid_i(reg_rsp_valid),
+      .reg_rsp_i      (reg_rsp)
+  );
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -542,6 +559,7 @@ module tb;
     check_counters();
     report();
     sq_tb_cover_pkg::sq_tb_cover_check(knobs.make_target);
+    u_reset_check.finish($test$plusargs("unknown_start"));
     if (error_count != 0) begin
       $error("SQ-TB: FAIL test %s with %0d errors", knobs.test_name, error_count);
       $fatal(1, "SQ-TB: test failed");
