@@ -86,3 +86,5 @@ tool-formal-sim:
 	    done; \
 	    echo "formal benches under the team simulator: $$passed passed, $$failed failed"; \
 	    [ $$passed -gt 0 ] && exit $$status; exit 1; }
+
+include tools/gate.mk
