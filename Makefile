@@ -12,7 +12,7 @@ BUILDS := large small
 SRAM_MODELS := dv/models/sram/sq_sram_model.sv $(filter-out dv/models/sram/sq_sram_model.sv,$(wildcard dv/models/sram/*.sv))
 LINT_WAIVERS := $(RTL_DIR)/lint/waivers.vlt
 
-.PHONY: all lint elab synth test unit top coverage formal mutants
+.PHONY: all lint elab synth test unit top coverage formal mutants gate
 all: lint elab test
 
 include tools/tools.mk
@@ -29,6 +29,9 @@ elab: $(addprefix tool-elab-,$(BUILDS))
 
 # Full-size synthesis and flop count
 synth: $(addprefix tool-synth-,$(BUILDS))
+
+# Gate-level test: synthesized netlists run top-level rows from unknown values
+gate: tool-gate
 
 # Unit tests (Verilator), one line per test in dv/unit/tests.list
 unit:
