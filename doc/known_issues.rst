@@ -93,9 +93,12 @@ Weaknesses
 - The enable rows (``ras_off``, ``ind_off``) require that at least 70 % of the returns or indirect
   jumps whose target changed mispredict, not every one, because the BTB learns a target only at
   commit and some returns still find the target they need.
-- TAGE's hash of the late history feeds the update queues' bank selection; a netlist timing of
-  ``sq_tage`` alone showed -39 ps on that path where the synthesis estimate of the whole block is
-  positive.
+- The prediction's TAGE index, hashed from the late restored history, still selects which banks
+  the update queues may use, and the queue's pick, removal and collapse follow it in the same
+  cycle. Synthesized alone at the slow corner, ``sq_tage`` meets 2,500 ps with 16 ps to spare by
+  the synthesis estimate and 2,100 ps with 3 ps, and this is its latest path. The drop that used
+  to follow it out of the module now leaves from a flop. Removing the path needs the queue to take
+  the prediction's bank only as a last gate.
 - The testbench sees squashes inside the design only through the order of FTQ indices on the
   micro-op port; that every FTQ entry is committed or squashed exactly once is checked by the
   FTQ's own scoreboard assertion, and by a proof bounded at 13 cycles (``make formal``).

@@ -332,7 +332,7 @@ through its read. An update that has waited eight cycles holds S0 for one cycle:
 from S0 and no prediction read is made, so every aged entry takes its bank and no prediction ever
 sees a partial read. A read-modify-write that is aged at its read is still aged at its write, so
 it holds S0 for both. An update that meets a full queue is dropped and counted in
-UPDATE_DROP. The bimodal arrays and the BTB have one queue each, and so does every TAGE table. The
+UPDATE_DROP in the next cycle, once however many arrays drop it. The bimodal arrays and the BTB have one queue each, and so does every TAGE table. The
 three indirect tables have one queue each and share a store of four pending targets, and an
 update that finds the store full is dropped like one that meets a full queue.
 

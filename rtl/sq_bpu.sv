@@ -412,7 +412,19 @@ module sq_bpu
       .aged_o       (ind_aged)
   );
 
-  assign update_drop_o = btb_drop || bim_drop || tage_drop || ind_drop;
+  // TAGE reports its drops a cycle late, so the others are delayed to match and an update dropped
+  // by several arrays counts once
+  logic other_drop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      other_drop_q <= 1'b0;
+    end else begin
+      other_drop_q <= btb_drop || bim_drop || ind_drop;
+    end
+  end
+
+  assign update_drop_o = other_drop_q || tage_drop;
 
   // S1 registers
   logic s1_valid_q;

@@ -173,7 +173,20 @@ module sq_tage_table
   assign push_bank  = push_index[BankBits-1:0];
   assign push_row   = push_index[IndexBits-1:BankBits];
   assign push_data  = DataBits'(upd_valid_i ? upd_change : age_change);
-  assign upd_drop_o = upd_valid_i && push_drop;
+
+  // The drop is reported a cycle late from a flop, because the queue decides it behind the
+  // prediction's bank and the commit change logic
+  logic upd_drop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upd_drop_q <= 1'b0;
+    end else begin
+      upd_drop_q <= upd_valid_i && push_drop;
+    end
+  end
+
+  assign upd_drop_o = upd_drop_q;
 
   sq_pred_updq #(
       .Cfg     (Cfg),

@@ -363,8 +363,6 @@ module tb;
         n_hist_checks++;
       end
 
-      check(update_drop == (btb_drop_knob || bim_drop_knob), "update drop is not the OR of drops");
-
       // Checkpoint before the S0 block, and the history that TAGE and the indirect tables see
       if (alloc_valid && alloc_ready) begin
         check(dut.u_tage.req_hist_i == hist_cp(path, Cfg) &&
@@ -885,6 +883,11 @@ module tb;
     do_reset(3);
     for (int i = 0; i < 6000; i++) begin
       tick();
+      // The drop count follows the drops of the previous cycle
+      if (rst_n) begin
+        check(update_drop == (btb_drop_knob || bim_drop_knob),
+              "update drop is not the OR of the last cycle's drops");
+      end
       if (i == 3000) begin
         boot_pc = random_program_pc();
         do_reset(2);

@@ -90,7 +90,8 @@ module tb_tage;
       assign bank_update[tbl][bank] = dut.g_table[tbl].u_table.issue_valid[bank];
     end
     assign queue_count[tbl] = dut.g_table[tbl].u_table.queue_count;
-    assign table_drop[tbl] = dut.g_table[tbl].u_table.upd_drop_o;
+    assign table_drop[tbl] = dut.g_table[tbl].u_table.upd_valid_i &&
+        dut.g_table[tbl].u_table.push_drop;
     assign age_push[tbl] = dut.g_table[tbl].u_table.age_push;
     assign age_index[tbl] = dut.g_table[tbl].u_table.age_index_q;
     assign age_busy[tbl] = dut.g_table[tbl].u_table.age_active_q;
@@ -399,6 +400,7 @@ module tb_tage;
   // Checker, in the middle of every cycle
   answer_t exp_answers[Tables];
   logic exp_resp;
+  logic drop_expected;
   block_t exp_block;
 
   always @(negedge clk) begin
@@ -407,8 +409,9 @@ module tb_tage;
       model_reset();
       exp_resp = 1'b0;
       for (int tbl = 0; tbl < Tables; tbl++) exp_answers[tbl] = read_table(tbl, '0, '0, 1'b0);
-      sweep_seen   = 1'b0;
+      sweep_seen = 1'b0;
       sweep_cycles = 0;
+      drop_expected = 1'b0;
       if (resp_valid || drop) fail("response or drop while in reset");
     end else begin
       // S1 response to the read of the previous cycle
@@ -557,7 +560,8 @@ module tb_tage;
       exp_block.pc   = req_pc;
       exp_block.hist = req_hist;
 
-      // Update of this cycle
+      // Update of this cycle; drop_o reports the queue drops of the previous cycle
+      if (drop !== drop_expected) fail("drop_o differs from the table drops of the last cycle");
       if (update.valid) begin
         change_t changes[Tables];
         logic [Tables-1:0] touched;
@@ -584,9 +588,10 @@ module tb_tage;
             pending[key].push_back(changes[tbl]);
           end
         end
-        if (drop !== (expect_drop != '0)) fail("drop_o differs from the table drops");
-      end else if (drop || table_drop != '0) begin
-        fail("drop without an update");
+        drop_expected = expect_drop != '0;
+      end else begin
+        if (table_drop != '0) fail("drop without an update");
+        drop_expected = 1'b0;
       end
     end
   end
@@ -954,9 +959,11 @@ module tb_tage;
     predict(pool_block());
     update = provider_update(pool_block(), 0);
     #3;
-    if (!drop) fail("update in the first cycle after reset not dropped");
+    if (table_drop == '0) fail("update in the first cycle after reset not dropped");
     step();
     update = '0;
+    #3;
+    if (!drop) fail("drop of the first cycle after reset not reported");
     if (resp_valid) fail("answer to a read in the first cycle after reset");
     sweep_test();
 
