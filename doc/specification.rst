@@ -331,10 +331,17 @@ not use, one entry per bank. An update's wait counts from its entry into the que
 through its read. An update that has waited eight cycles holds S0 for one cycle: no block moves
 from S0 and no prediction read is made, so every aged entry takes its bank and no prediction ever
 sees a partial read. A read-modify-write that is aged at its read is still aged at its write, so
-it holds S0 for both. An update that meets a full queue is dropped and counted in
-UPDATE_DROP in the next cycle, once however many arrays drop it. The bimodal arrays and the BTB have one queue each, and so does every TAGE table. The
-three indirect tables have one queue each and share a store of four pending targets, and an
-update that finds the store full is dropped like one that meets a full queue.
+it holds S0 for both. An update that meets a full queue is dropped and counted in UPDATE_DROP in
+the next cycle, once however many arrays drop it. The bimodal arrays and the BTB have one queue
+each, and so does every TAGE table. The three indirect tables have one queue each and share a
+store of four pending targets, and an update that finds the store full is dropped like one that
+meets a full queue.
+
+The bimodal queue has a holding register in front of it. An update that meets the full queue waits
+there and enters the queue ahead of the next update, one cycle at a time, so only an update that
+finds both the queue and the register full is dropped. A single lost update can flip the P bit of
+an alternating branch for good, because the counter then sees two equal outcomes in a row. The
+TAGE tables have no such register.
 
 Each bank makes one access per cycle, and a read-modify-write takes two of them at least two
 cycles apart, so entries for one row retire at most one per three cycles. A bank keeps up with its

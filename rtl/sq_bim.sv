@@ -164,6 +164,45 @@ module sq_bim
   assign pred_row  = req_pc_i[PacketBits+BankBits+:RowBits];
   assign pred_read = req_valid_i && enable_i && !sweep;
 
+  // Holding register in front of the queue. An update that finds the queue full waits here and
+  // enters ahead of the next one, so a single full cycle costs no update. Only an update that meets
+  // a full queue with the register taken is dropped, and every update is dropped during the sweep.
+  logic hold_valid_q;
+  logic [BankBits-1:0] hold_bank_q;
+  logic [RowBits-1:0] hold_row_q;
+  bim_update_t hold_entry_q;
+  logic push_valid;
+  logic [BankBits-1:0] push_bank;
+  logic [RowBits-1:0] push_row;
+  bim_update_t push_entry;
+  logic update_drop;
+  logic hold_load;
+
+  assign push_valid = hold_valid_q || update_send;
+  assign push_bank = hold_valid_q ? hold_bank_q : update_bank;
+  assign push_row = hold_valid_q ? hold_row_q : update_row;
+  assign push_entry = hold_valid_q ? hold_entry_q : update_entry;
+  assign update_drop = update_send && (sweep || (hold_valid_q && queue_drop));
+  assign hold_load = update_send && !update_drop && (hold_valid_q || queue_drop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= 1'b0;
+    end else if (hold_valid_q) begin
+      hold_valid_q <= queue_drop || update_send;
+    end else begin
+      hold_valid_q <= hold_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hold_load) begin
+      hold_bank_q  <= update_bank;
+      hold_row_q   <= update_row;
+      hold_entry_q <= update_entry;
+    end
+  end
+
   sq_pred_updq #(
       .Cfg     (Cfg),
       .RowBits (RowBits),
@@ -172,10 +211,10 @@ module sq_bim
   ) u_updq (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .push_valid_i (update_send),
-      .push_bank_i  (update_bank),
-      .push_row_i   (update_row),
-      .push_data_i  (DataBits'(update_entry)),
+      .push_valid_i (push_valid),
+      .push_bank_i  (push_bank),
+      .push_row_i   (push_row),
+      .push_data_i  (DataBits'(push_entry)),
       .push_drop_o  (queue_drop),
       .pred_valid_i (pred_read),
       .pred_bank_i  (pred_bank),
@@ -192,7 +231,7 @@ module sq_bim
       .sweep_row_o  (sweep_row)
   );
 
-  assign drop_o = queue_drop;
+  assign drop_o = update_drop;
 
   // Banks of P and H, each with its own update port
   counter_row_t [Banks-1:0] p_rdata;
@@ -278,14 +317,13 @@ module sq_bim
   logic queue_push;
   logic [Banks-1:0][1:0][BucketBits-1:0] written_bucket;
 
-  assign queue_push = update_send && !queue_drop;
+  assign queue_push = update_send && !update_drop;
 
   always_comb begin
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       for (int unsigned slot = 0; slot < 2; slot++) begin
-        written_bucket[bank][slot] = bucket_of(
-            BankBits'(bank), issue_row[bank][HashBits-1:0], bank_written[bank][slot].offset
-        );
+        written_bucket[bank][slot] = bucket_of(BankBits'(bank), issue_row[bank][HashBits-1:0],
+                                               bank_written[bank][slot].offset);
       end
     end
   end
@@ -370,15 +408,29 @@ module sq_bim
     else $error("bimodal row read for an entry that holds no branches");
   end
 
+  logic queue_full;
+
+  assign queue_full = queue_count == $bits(queue_count)'(Cfg.UpdQueueDepth);
+
   a_drop_only_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) drop_o |-> sweep || queue_count == $bits(
-      queue_count
-  )'(Cfg.UpdQueueDepth))
-  else $error("bimodal update dropped with room in the queue");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drop_o |-> sweep || (hold_valid_q && queue_full))
+  else $error("bimodal update dropped with room in the queue or the holding register");
+
+  a_hold_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hold_valid_q && queue_drop |=> hold_valid_q && $stable(
+      hold_entry_q
+  ))
+  else $error("bimodal held update lost at a full queue");
+
+  a_hold_not_in_sweep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sweep |-> !hold_valid_q)
+  else $error("bimodal update held during the sweep");
 
   a_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {req_valid_i, enable_i, update_i.valid, resp_valid_o, drop_o, busy_o}
+      {req_valid_i, enable_i, update_i.valid, resp_valid_o, drop_o, busy_o, hold_valid_q}
   ))
   else $error("unknown valid on bimodal ports");
 

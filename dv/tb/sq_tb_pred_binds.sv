@@ -52,3 +52,13 @@ bind sq_pred_updq sq_tb_updq_count u_count (
     .push_drop_o (push_drop_o),
     .sweep_o     (sweep_o)
 );
+
+// The bimodal predictor holds an update that meets a full queue and pushes it again, so its
+// updates and drops are counted at its own port rather than at its queue
+bind sq_bim sq_tb_updq_count u_bim_count (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(update_send),
+    .push_drop_o (drop_o),
+    .sweep_o     (busy_o)
+);

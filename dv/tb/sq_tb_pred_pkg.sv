@@ -247,7 +247,7 @@ package sq_tb_pred_pkg;
       sq_tb_error("history checker: no commit checkpoint checked");
     drops = drops_matching("u_tage", pushes);
     $display("MEASURE TAGE queues [%s]: %0d pushes, %0d drops", target, pushes, drops);
-    drops = drops_matching("u_bim", pushes);
+    drops = drops_matching("u_bim_count", pushes);
     $display("MEASURE bimodal queue [%s]: %0d pushes, %0d drops", target, pushes, drops);
     if (plusarg("bim_drop_check", 0) != 0) begin
       if (pushes == 0) sq_tb_error("bimodal queue: no push seen");

@@ -1,5 +1,6 @@
-// Pushes and drops of one update queue, kept per instance path. Bound to sq_pred_updq. Pushes that
-// the reset sweep drops are counted apart, because the sweep drops them by rule.
+// Pushes and drops of one update queue, kept per instance path. Bound to sq_pred_updq, and to
+// sq_bim at its update port. Pushes that the reset sweep drops are counted apart, because the
+// sweep drops them by rule.
 module sq_tb_updq_count (
     input logic clk_i,
     input logic rst_ni,

@@ -542,16 +542,16 @@ module tb_bim;
     req_want = 1'b1;
     req_pc = random_pc(int'(bank));
     dropped_before = dropped;
-    for (int unsigned i = 0; i <= Depth; i++) begin
+    for (int unsigned i = 0; i <= Depth + 1; i++) begin
       update = random_update(int'(bank), 1'b1);
       step();
     end
     update = '0;
     if (dropped != dropped_before + 1) begin
       fail($sformatf(
-           "%0d drops for %0d updates into an empty queue of %0d",
+           "%0d drops for %0d updates into an empty queue of %0d and its holding register",
            dropped - dropped_before,
-           Depth + 1,
+           Depth + 2,
            Depth
            ));
     end
