@@ -168,6 +168,18 @@ module sq_hist
   end
 
   // Assertions
+  for (genvar t = 0; t < Tables; t++) begin : g_length_check
+    // A cycle adds up to four bits, and their leaving bits must all have been written before it
+    if (Cfg.TageHist[t] < WindowBits) begin : g_too_short
+      $error(
+          "sq_hist: table %0d has %0d history bits, fewer than the %0d a cycle can add",
+          t,
+          Cfg.TageHist[t],
+          WindowBits
+      );
+    end
+  end
+
   a_bit_counts :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (!s0_fire_i || s0_bits_i.count <= 2'd2) && (!restore_i || restore_bits_i.count <= 2'd2))

@@ -178,11 +178,13 @@ module sq_tage
     end
   end
 
-  // Commit update: each slot that trained TAGE at this offset becomes actions on table rows
+  // Commit update: each slot that trained TAGE at this offset becomes actions on table rows. A
+  // mispredicted slot allocates in every table above its provider whose entry was free.
   logic [1:0] slot_trains;
   logic [1:0] alt_vote;
   logic [1:0] alt_right;
   logic [1:0] meta_used_alt;
+  logic [1:0][Tables-1:0] alloc_allowed;
 
   always_comb begin
     change_train = '0;
@@ -203,7 +205,6 @@ module sq_tage
       logic allocate;
       logic [Tables-1:0] above;
       logic [Tables-1:0] candidates;
-      logic alloc_done;
 
       meta = update_i.meta.tage[slot];
       meta_used_alt[slot] = meta.used_alt;
@@ -234,8 +235,8 @@ module sq_tage
         above[tbl] = !has_provider || ProviderBits'(tbl) > provider_table;
       end
       candidates = above & meta.free[Tables-1:0];
+      alloc_allowed[slot] = candidates;
 
-      alloc_done = 1'b0;
       for (int unsigned tbl = 0; tbl < Tables; tbl++) begin
         if (slot_trains[slot] && has_provider && provider_change &&
             provider_table == ProviderBits'(tbl)) begin
@@ -243,9 +244,8 @@ module sq_tage
           change_set_useful[tbl][slot] = directions_differ && useful_target;
           change_clear_useful[tbl][slot] = directions_differ && !useful_target;
         end
-        if (allocate && candidates[tbl] && !alloc_done) begin
+        if (allocate && candidates[tbl]) begin
           change_alloc[tbl][slot] = 1'b1;
-          alloc_done = 1'b1;
         end
         if (allocate && candidates == '0 && above[tbl]) begin
           change_clear_useful[tbl][slot] = 1'b1;
@@ -347,13 +347,10 @@ module sq_tage
     end
   end
 
-  a_one_allocation :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      alloc_by_slot[0]
-  ) && $onehot0(
-      alloc_by_slot[1]
-  ))
-  else $error("TAGE allocated more than one entry for a slot");
+  a_allocation_above_provider :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (alloc_by_slot[0] & ~alloc_allowed[0]) == '0 && (alloc_by_slot[1] & ~alloc_allowed[1]) == '0)
+  else $error("TAGE allocated a slot in a table that was not free above its provider");
 
   a_response_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) resp_valid_o |-> !$isunknown(

@@ -323,16 +323,18 @@ module tb_tage;
         end
       end
 
+      // Allocation in every free table above the provider
       if (meta.taken != outcome && provider != int'(Tables) - 1) begin
-        int chosen;
-        chosen = -1;
+        int allocated;
+        allocated = 0;
         for (int tbl = provider + 1; tbl < Tables; tbl++) begin
-          if (chosen < 0 && meta.free[tbl]) chosen = tbl;
+          if (meta.free[tbl]) begin
+            changes[tbl].act[slot] = ActAlloc;
+            touched[tbl] = 1'b1;
+            allocated++;
+          end
         end
-        if (chosen >= 0) begin
-          changes[chosen].act[slot] = ActAlloc;
-          touched[chosen] = 1'b1;
-        end else begin
+        if (allocated == 0) begin
           for (int tbl = provider + 1; tbl < Tables; tbl++) begin
             changes[tbl].act[slot] = ActClear;
             touched[tbl] = 1'b1;
