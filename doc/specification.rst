@@ -230,9 +230,13 @@ write keeps the other slot as read. A provider whose tag no longer matches at th
 alone. An allocation overwrites the slot whatever tag it holds, unless the read finds the slot's
 useful bit set, and then the slot is written back unchanged. The free bits were taken at
 prediction, and an older update of the same row can have set that bit since. Without the check,
-two branches that share a row and slot of one table keep overwriting each other's entry. Where
-every update lands before the next prediction, as in the reference model, the check never
-applies. The base bimodal arrays learn from every conditional branch, as described above.
+two branches that share a row and slot of one table keep overwriting each other's entry. An
+allocation whose read finds its own tag in the slot moves that entry's counter toward ``o``
+instead, keeping its useful bit. The entry was allocated by an earlier mispredict of the same
+branch and history that committed after this block was predicted. Had this block been predicted
+after that allocation, the entry would have provided for it and been trained, whereas writing it
+again would reset the counter once for every block in flight. Where every update lands before the
+next prediction, as in the reference model, neither check applies. The base bimodal arrays learn from every conditional branch, as described above.
 
 Global history
 --------------

@@ -244,7 +244,10 @@ module sq_tage_table
   end
 
   // Row change on the row read in the previous cycle. A trained slot whose tag no longer matches
-  // is left alone. An allocation takes the slot unless the read finds its useful bit set.
+  // is left alone. An allocation takes the slot unless the read finds its useful bit set, and one
+  // that finds its own tag trains that entry instead. That entry was allocated by an earlier
+  // mispredict of the same branch and history, committed after this block was predicted, and
+  // this block would have trained it had the two not been in flight together.
   //
   // The free bits come from the prediction read, which can be many blocks older than this read.
   // A younger branch of the same row and slot would otherwise overwrite an entry that an update
@@ -259,7 +262,13 @@ module sq_tage_table
       row = rdata[bank];
       for (int unsigned slot = 0; slot < 2; slot++) begin
         if (change.alloc[slot]) begin
-          if (!rdata[bank][slot].useful) begin
+          if (rdata[bank][slot].tag == change.tag) begin
+            if (change.taken[slot] && row[slot].ctr != CtrMax) begin
+              row[slot].ctr = row[slot].ctr + 1'b1;
+            end else if (!change.taken[slot] && row[slot].ctr != CtrMin) begin
+              row[slot].ctr = row[slot].ctr - 1'b1;
+            end
+          end else if (!rdata[bank][slot].useful) begin
             row[slot].tag = change.tag;
             row[slot].ctr = change.taken[slot] ? '0 : '1;
             row[slot].useful = 1'b0;

@@ -352,7 +352,10 @@ module tb_tage;
     for (int slot = 0; slot < 2; slot++) begin
       case (change.act[slot])
         ActAlloc: begin
-          if (!row[slot].useful) begin
+          if (row[slot].tag == change.tag) begin
+            if (change.taken[slot] && row[slot].ctr != 3) result[slot].ctr = row[slot].ctr + 1;
+            if (!change.taken[slot] && row[slot].ctr != -4) result[slot].ctr = row[slot].ctr - 1;
+          end else if (!row[slot].useful) begin
             result[slot].tag = change.tag;
             result[slot].ctr = change.taken[slot] ? 3'sd0 : -3'sd1;
             result[slot].useful = 1'b0;
