@@ -37,27 +37,30 @@ targets below has had two rounds of work, and the figures are the best measured.
   4.3 micro-ops. The loss has not been analysed; the second design review shows how resent updates
   of a loop exit can take S0 holds (below). The rows measure with a back end that commits every
   cycle.
-- Conditional MPKI at most 5 % above the reference model is met on ``sort``, ``recurse``,
-  ``databranch``, ``threebr_small``, ``bytecode_small``, ``treewalk``, ``deeprec``, ``bigloop``
-  and ``bankloop_small``, and missed on ``interp`` (1.20 times the reference in both builds),
-  ``recurse_small`` (1.06), ``twosite`` (2.00 and 1.43), ``threebr`` (2.13), ``bytecode`` (1.28),
-  ``treewalk_small`` (1.053), ``dispatch`` (1.10 and 1.051) and ``bankloop`` (1.38). On ``interp``,
-  ``twosite``, ``bytecode`` and ``dispatch`` both figures are below 0.5 per 1,000 instructions,
-  where a few dozen mispredicts decide the ratio. The reference model updates at once on the
-  committed stream, while the design updates at commit through queues, about 48 blocks later, and
-  learns more slowly in the first passes of a loop. On ``bankloop`` every remaining mispredict is
-  such warm-up. On ``threebr`` the alternating branch at ``0x86`` keeps its bimodal P bit only
-  while its updates land strictly alternating, and a single lost update flips it, after which
-  each of its eight history contexts allocates a TAGE entry that first defers to the wrong base (a
-  burst of about 20 mispredicts long after warm-up).
-- At most 0.7 times the gshare of equal storage is met on ``interp``, ``twosite``, ``bytecode``,
-  ``treewalk`` and ``dispatch``, and missed on ``sort`` (0.71 and 0.73), ``recurse`` (0.77 and
-  0.71), ``threebr`` (1.76 and 1.24) and ``bankloop`` (1.70 and 1.13). On ``bankloop`` the
-  reference model itself gets 1.23 times the gshare in the large build. On ``threebr_small`` and
-  ``bankloop_small`` the reference model gets 13.2 and 8.7 against gshare's 0.97 and 0.22: two
-  branches of one packet share a table-0 row and slot, neither entry becomes useful, and the
-  specified allocation never moves up to table 1. The design avoids this only because an
-  allocation there leaves a slot alone when its read finds the useful bit set.
+- Conditional MPKI at most 5 % above the reference model, measured with allocation in every free
+  table above the provider and a 4-bit table 0 in both the design and the model, is met on
+  ``sort``, ``treewalk``, ``deeprec`` and ``bigloop`` in both builds and on ``recurse_small``,
+  ``dispatch_small`` and ``bankloop_small``. It is missed on ``recurse`` (1.16 times the
+  reference), ``threebr`` (1.65 and 1.38 small), ``databranch`` (1.07 and 1.11), ``bytecode``
+  (1.21 and 1.14), ``dispatch`` (1.16), ``bankloop`` (1.33), ``interp`` (1.20 in both builds),
+  ``twosite`` (2.00 and 1.43) and ``treewalk_small`` (1.053). On ``interp``, ``twosite``,
+  ``bytecode``, ``dispatch`` and ``bankloop`` both figures are below 0.4 per 1,000 instructions,
+  where a few mispredicts decide the ratio (``interp`` has 6 against the model's 5). The reference
+  model predicts each block with every older update applied, while the design predicts about 48
+  blocks ahead of commit. A branch that mispredicts for want of an entry therefore mispredicts
+  again in every instance predicted before the first update lands, and on ``threebr``, whose
+  remaining mispredicts in the model are all such cold ones, this is the whole gap. Two losses of
+  the design were removed. A dropped bimodal update flipped the P bit of ``threebr``'s alternating
+  branch at ``0x86`` three times in one run, each followed by a burst of TAGE allocations, and the
+  bimodal queue now has a holding register in front (bimodal drops on ``threebr`` 20 to 1,
+  ``treewalk`` 1,639 to 624, ``sort`` 294 to 152, ``recurse`` 317 to 180). An allocation that meets
+  the entry an earlier instance of the same branch and history allocated now trains it instead
+  of writing it again.
+- At most 0.7 times the gshare of equal storage is met on ``sort`` (0.690 and 0.697),
+  ``recurse``, ``treewalk``, ``interp``, ``twosite``, ``bytecode`` and ``dispatch`` in both builds,
+  and missed on ``threebr`` (1.36 and 1.14) and ``bankloop`` (1.67 and 1.08), where the reference
+  model misses it too (0.83 in both builds, and 1.26 and 1.05). ``databranch``, ``deeprec`` and
+  ``bigloop`` follow random data and carry no gshare ratio.
 - ``.ci/run`` took 1,298 s (about 22 minutes) on this machine, within the half hour that CI aims
   at once coverage and formal are in, but above the ten minutes of the first landings. The rows run
   once, instrumented for coverage.
@@ -76,8 +79,8 @@ Weaknesses
 - A bimodal update of a branch whose bucket saw a counted update since its read is sent again
   even when it changes nothing. In a loop whose exit is counted, the inner blocks predicted before
   the exit's write lands are all resent, and in a one-packet loop they go through aged holds of S0.
-  Bimodal drops rose with the change (``sort``, ``recurse``, ``treewalk``); they are reported, not
-  bounded.
+  The holding register in front of the bimodal queue took the drops down (``treewalk`` 624 of
+  58,921 updates), and they are reported, not bounded.
 - A pre-decode redirect is also raised when only the history bits or the return-stack action of a
   block are wrong. With every predictor off (``nopred``) every block with a conditional branch is
   redirected this way.
@@ -95,10 +98,10 @@ Weaknesses
   commit and some returns still find the target they need.
 - The prediction's TAGE index, hashed from the late restored history, still selects which banks
   the update queues may use, and the queue's pick, removal and collapse follow it in the same
-  cycle. Synthesized alone at the slow corner, ``sq_tage`` meets 2,500 ps with 16 ps to spare by
-  the synthesis estimate and 2,100 ps with 3 ps, and this is its latest path. The drop that used
-  to follow it out of the module now leaves from a flop. Removing the path needs the queue to take
-  the prediction's bank only as a last gate.
+  cycle. Synthesized alone at the slow corner, ``sq_tage`` meets 2,500 ps and 2,100 ps by the
+  synthesis estimate, and this is its latest path at 2,500 ps. The drop that used to follow it out
+  of the module, which missed 2,100 ps by 49 ps, now leaves from a flop. Removing the path needs
+  the queue to take the prediction's bank only as a last gate.
 - The testbench sees squashes inside the design only through the order of FTQ indices on the
   micro-op port; that every FTQ entry is committed or squashed exactly once is checked by the
   FTQ's own scoreboard assertion, and by a proof bounded at 13 cycles (``make formal``).
