@@ -230,9 +230,13 @@ write keeps the other slot as read. A provider whose tag no longer matches at th
 alone. An allocation overwrites the slot whatever tag it holds, unless the read finds the slot's
 useful bit set, and then the slot is written back unchanged. The free bits were taken at
 prediction, and an older update of the same row can have set that bit since. Without the check,
-two branches that share a row and slot of one table keep overwriting each other's entry. Where
-every update lands before the next prediction, as in the reference model, the check never
-applies. The base bimodal arrays learn from every conditional branch, as described above.
+two branches that share a row and slot of one table keep overwriting each other's entry. An
+allocation whose read finds its own tag in the slot moves that entry's counter toward ``o``
+instead, keeping its useful bit. The entry was allocated by an earlier mispredict of the same
+branch and history that committed after this block was predicted. Had this block been predicted
+after that allocation, the entry would have provided for it and been trained, whereas writing it
+again would reset the counter once for every block in flight. Where every update lands before the
+next prediction, as in the reference model, neither check applies. The base bimodal arrays learn from every conditional branch, as described above.
 
 Global history
 --------------
@@ -331,10 +335,17 @@ not use, one entry per bank. An update's wait counts from its entry into the que
 through its read. An update that has waited eight cycles holds S0 for one cycle: no block moves
 from S0 and no prediction read is made, so every aged entry takes its bank and no prediction ever
 sees a partial read. A read-modify-write that is aged at its read is still aged at its write, so
-it holds S0 for both. An update that meets a full queue is dropped and counted in
-UPDATE_DROP. The bimodal arrays and the BTB have one queue each, and so does every TAGE table. The
-three indirect tables have one queue each and share a store of four pending targets, and an
-update that finds the store full is dropped like one that meets a full queue.
+it holds S0 for both. An update that meets a full queue is dropped and counted in UPDATE_DROP in
+the next cycle, once however many arrays drop it. The bimodal arrays and the BTB have one queue
+each, and so does every TAGE table. The three indirect tables have one queue each and share a
+store of four pending targets, and an update that finds the store full is dropped like one that
+meets a full queue.
+
+The bimodal queue has a holding register in front of it. An update that meets the full queue waits
+there and enters the queue ahead of the next update, one cycle at a time, so only an update that
+finds both the queue and the register full is dropped. A single lost update can flip the P bit of
+an alternating branch for good, because the counter then sees two equal outcomes in a row. The
+TAGE tables have no such register.
 
 Each bank makes one access per cycle, and a read-modify-write takes two of them at least two
 cycles apart, so entries for one row retire at most one per three cycles. A bank keeps up with its

@@ -173,7 +173,20 @@ module sq_tage_table
   assign push_bank  = push_index[BankBits-1:0];
   assign push_row   = push_index[IndexBits-1:BankBits];
   assign push_data  = DataBits'(upd_valid_i ? upd_change : age_change);
-  assign upd_drop_o = upd_valid_i && push_drop;
+
+  // The drop is reported a cycle late from a flop, because the queue decides it behind the
+  // prediction's bank and the commit change logic
+  logic upd_drop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upd_drop_q <= 1'b0;
+    end else begin
+      upd_drop_q <= upd_valid_i && push_drop;
+    end
+  end
+
+  assign upd_drop_o = upd_drop_q;
 
   sq_pred_updq #(
       .Cfg     (Cfg),
@@ -231,7 +244,10 @@ module sq_tage_table
   end
 
   // Row change on the row read in the previous cycle. A trained slot whose tag no longer matches
-  // is left alone. An allocation takes the slot unless the read finds its useful bit set.
+  // is left alone. An allocation takes the slot unless the read finds its useful bit set, and one
+  // that finds its own tag trains that entry instead. That entry was allocated by an earlier
+  // mispredict of the same branch and history, committed after this block was predicted, and
+  // this block would have trained it had the two not been in flight together.
   //
   // The free bits come from the prediction read, which can be many blocks older than this read.
   // A younger branch of the same row and slot would otherwise overwrite an entry that an update
@@ -246,7 +262,13 @@ module sq_tage_table
       row = rdata[bank];
       for (int unsigned slot = 0; slot < 2; slot++) begin
         if (change.alloc[slot]) begin
-          if (!rdata[bank][slot].useful) begin
+          if (rdata[bank][slot].tag == change.tag) begin
+            if (change.taken[slot] && row[slot].ctr != CtrMax) begin
+              row[slot].ctr = row[slot].ctr + 1'b1;
+            end else if (!change.taken[slot] && row[slot].ctr != CtrMin) begin
+              row[slot].ctr = row[slot].ctr - 1'b1;
+            end
+          end else if (!rdata[bank][slot].useful) begin
             row[slot].tag = change.tag;
             row[slot].ctr = change.taken[slot] ? '0 : '1;
             row[slot].useful = 1'b0;
