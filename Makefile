@@ -12,7 +12,7 @@ BUILDS := large small
 SRAM_MODELS := dv/models/sram/sq_sram_model.sv $(filter-out dv/models/sram/sq_sram_model.sv,$(wildcard dv/models/sram/*.sv))
 LINT_WAIVERS := $(RTL_DIR)/lint/waivers.vlt
 
-.PHONY: all lint elab synth test unit top coverage formal mutants
+.PHONY: all lint elab synth test unit top coverage formal mutants ref-mpki
 all: lint elab test
 
 include tools/tools.mk
@@ -69,3 +69,19 @@ formal:
 # Deliberate one-line faults of dv/mutants/table.tsv, each on a copy of the tree
 mutants:
 	MUTANT_OUT=$(abspath $(BUILD_DIR))/mutants dv/mutants/run.sh --ci
+
+# Conditional MPKI of the reference model and of the gshare of equal storage on the committed
+# trace of each program, both builds. It reports figures and checks no limit.
+REF_PROGRAMS := sort interp recurse twosite threebr bytecode treewalk dispatch bankloop databranch \
+    deeprec bigloop
+REF_TRACES := $(REF_PROGRAMS:%=$(BUILD_DIR)/dv/progs/%.trace)
+REF_COMMA := ,
+REF_EMPTY :=
+REF_SPACE := $(REF_EMPTY) $(REF_EMPTY)
+ref-mpki:
+	$(MAKE) --no-print-directory -f dv/dv.mk DV_OUT=$(abspath $(BUILD_DIR))/dv $(abspath $(REF_TRACES))
+	$(VERILATOR) --binary -O3 -Wno-fatal -Wno-lint -Wno-style --top-module tb_ref_trace \
+	    -f dv/ref/tb_ref_trace.f -Mdir $(BUILD_DIR)/ref -o Vtb_ref_trace -j $(NPROC) \
+	    > $(BUILD_DIR)/ref-build.log 2>&1 || (tail -20 $(BUILD_DIR)/ref-build.log; exit 1)
+	$(BUILD_DIR)/ref/Vtb_ref_trace +traces=$(subst $(REF_SPACE),$(REF_COMMA),$(REF_TRACES)) \
+	    | grep '^REF-'

@@ -1,0 +1,3 @@
+rtl/sq_pkg.sv
+dv/ref/sq_ref_pkg.sv
+dv/ref/tb_ref_trace.sv
