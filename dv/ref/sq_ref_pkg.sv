@@ -73,7 +73,7 @@ package sq_ref_pkg;
       sizes.tables = 4;
       sizes.rows = 512;
       sizes.index_bits = 9;
-      sizes.history = '{8, 20, 51, 128, 0, 0};
+      sizes.history = '{4, 20, 51, 128, 0, 0};
       sizes.ghist_bits = 256;
       sizes.ind_entries = 128;
       sizes.ind_index_bits = 7;
@@ -85,7 +85,7 @@ package sq_ref_pkg;
       sizes.tables = 6;
       sizes.rows = 1024;
       sizes.index_bits = 10;
-      sizes.history = '{8, 19, 46, 111, 266, 640};
+      sizes.history = '{4, 19, 46, 111, 266, 640};
       sizes.ghist_bits = 1024;
       sizes.ind_entries = 256;
       sizes.ind_index_bits = 8;
@@ -633,9 +633,9 @@ package sq_ref_pkg;
         end
       end
 
-      // Allocation above the provider
+      // Allocation in every free table above the provider
       if (meta.taken == outcome || meta.provider == sizes.tables) return;
-      for (int unsigned t = first_above; t < sizes.tables && !allocated; t++) begin
+      for (int unsigned t = first_above; t < sizes.tables; t++) begin
         if (meta.free[t]) begin
           e = entry(t, meta.index[t], slot);
           tags[e] = meta.tag[t];

@@ -574,10 +574,31 @@ module tb_ref;
     check_entry("slot 0 kept", tage, provider, meta.index[provider], 0, meta.tag[provider], -2,
                 1'b1);
 
-    // Without a provider the shortest free table takes the entry, taken as counter 0
+    // Without a provider every free table takes the entry, taken as counter 0
     meta = tage.predict(pc, history, 1, 1'b0, 1'b1);
     tage.update(meta, 1, 1'b1);
-    check_entry("slot 1 allocated", tage, 0, meta.index[0], 1, meta.tag[0], 0, 1'b0);
+    for (int unsigned t = 0; t < tables; t++) begin
+      check_entry($sformatf("slot 1 allocated in table %0d", t), tage, t, meta.index[t], 1,
+                  meta.tag[t], 0, 1'b0);
+    end
+    check("allocations in every table", tage.allocations, 1 + tables);
+
+    // A table whose entry was useful at prediction is skipped, and the tables above it still
+    // take the entry
+    tage = new(sizes);
+    meta = tage.predict(pc, history, 0, 1'b0, 1'b1);
+    tage.poke(1, meta.index[1], 0, meta.tag[1] ^ 1, 2, 1'b1);
+    meta = tage.predict(pc, history, 0, 1'b0, 1'b1);
+    check("free without table 1", meta.free, all & ~2);
+    tage.update(meta, 0, 1'b1);
+    check_entry("table 0 allocated", tage, 0, meta.index[0], 0, meta.tag[0], 0, 1'b0);
+    check_entry("useful table 1 kept", tage, 1, meta.index[1], 0, meta.tag[1] ^ 1, 2, 1'b1);
+    for (int unsigned t = 2; t < tables; t++) begin
+      check_entry($sformatf("table %0d allocated past the useful one", t), tage, t, meta.index[t],
+                  0, meta.tag[t], 0, 1'b0);
+    end
+    check("allocations past the useful one", tage.allocations, tables - 1);
+    check("no failure past the useful one", tage.allocation_failures, 0);
 
     // Saturation, and the useful bit when provider and alternate differ
     tage = new(sizes);
@@ -594,7 +615,10 @@ module tb_ref;
     check("useful provider decides", meta.taken, 0);
     tage.update(meta, 0, 1'b1);
     check_entry("counter at -4, wrong", tage, 1, meta.index[1], 0, meta.tag[1], -3, 1'b0);
-    check_entry("allocated above", tage, 2, meta.index[2], 0, meta.tag[2], 0, 1'b0);
+    for (int unsigned t = 2; t < tables; t++) begin
+      check_entry($sformatf("allocated above in table %0d", t), tage, t, meta.index[t], 0,
+                  meta.tag[t], 0, 1'b0);
+    end
 
     // The use-alternate counter saturates at 7 and -8
     tage = new(sizes);
