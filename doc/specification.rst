@@ -57,8 +57,8 @@ configuration and the bus types.
      - 4, 4, 8 cycles
      - 4, 4, 8 cycles
    * - TAGE tagged tables, history lengths
-     - 6 tables of 1024 rows: 8, 19, 46, 111, 266, 640
-     - 4 tables of 512 rows: 8, 20, 51, 128
+     - 6 tables of 1024 rows: 4, 19, 46, 111, 266, 640
+     - 4 tables of 512 rows: 4, 20, 51, 128
    * - global history buffer
      - 1024 bits
      - 256 bits
@@ -211,15 +211,21 @@ was predicted for another branch, and only the base learns). With outcome ``o``:
   when the alternate was right and down when it was wrong, saturating.
 - The provider's counter moves toward ``o``, saturating. When the provider's and the alternate's
   directions differ, its useful bit is set if the provider was right and cleared if not.
-- When the direction used was wrong and the provider is not the last table, one entry is
-  allocated: in the shortest table above the provider (any table without one) whose useful bit was
-  clear at prediction, with the new tag, counter 0 for taken or -1 for not taken, and useful bit
-  clear. If no such table exists, the useful bit of slot ``s`` is cleared in every table above the
+- When the direction used was wrong and the provider is not the last table, an entry is
+  allocated in every table above the provider (every table without one) whose useful bit was clear
+  at prediction, with the new tag, counter 0 for taken or -1 for not taken, and useful bit clear.
+  If no such table exists, the useful bit of slot ``s`` is cleared in every table above the
   provider.
 - Every 2^14 committed blocks that have a slot to train (whether or not the no-change filter or a
   full queue stops the update), every useful bit of every table is cleared. The clear walks the
   rows of each table through its update queue, one row entry at a time when no commit update
   arrives, so it keeps the order of updates to one row.
+
+We allocate in every free table above the provider, not only in the shortest one. With a single
+allocation, two branches whose entries share a row and slot of the shortest free table keep
+replacing each other there and never reach a longer history, and a branch that needs a long
+history takes one mispredict per table to get there. Table 0 takes only the newest 4 bits, so
+that a branch whose outcome follows the last few branches is learned from few patterns.
 
 When both slots of a block move the use-alternate counter, slot 0 moves it first. A table that
 made no read for a prediction (TAGE disabled, or the sweep running) has no provider and no free
@@ -666,6 +672,11 @@ table's tags, counters and useful bits (212,992 bits large, 73,728 small, so 65,
 counters). It is indexed by the branch's halfword address XOR the newest history bits, one per
 conditional branch, and updated at once. Branch-heavy programs whose branches follow random data
 are reported but do not carry the gshare ratio, because no history predicts them.
+
+The reference model forms blocks from the committed stream, predicts each block with the state left
+by the blocks before it, and updates every array at once, so it sees no wrong path and no update
+delay. ``make ref-mpki`` prints the conditional MPKI of the reference model and of the gshare for
+each program and build from its committed trace, without the design.
 
 Loops whose blocks average fewer than 7.2 micro-ops cannot reach the delivery target at one block
 per cycle, because one block is delivered per cycle. Delivery is measured with a back end that
