@@ -430,6 +430,40 @@ module tb;
     end
   endfunction
 
+  // mpki_check=ratio|model: the conditional mispredicts stay within 1.05 times the reference
+  // model's, and with ratio also within 0.7 times the gshare's. Without the knob the figures are
+  // only reported. The counts share one instruction count, so they are compared directly.
+  function automatic void bound_conditional_mpki();
+    string mode;
+    string program_name = sq_ref_pkg::sq_ref_program_name(knobs.trace_file);
+    longint unsigned design_count = u_backend.mispredicts_cond;
+    longint unsigned reference_count = u_backend.ref_model.cond_mispredicts();
+    longint unsigned gshare_count = u_backend.gshare_model.cond_mispredicts();
+    if (!$value$plusargs("mpki_check=%s", mode)) return;
+    if (mode != "ratio" && mode != "model") begin
+      sq_tb_error($sformatf("mpki_check=%s: expected ratio or model", mode));
+      return;
+    end
+    if (u_backend.ref_model.cond_branches() == 0) begin
+      sq_tb_error("mpki_check: the program committed no conditional branch");
+      return;
+    end
+    if (100 * design_count > 105 * reference_count) begin
+      sq_tb_error($sformatf("conditional mispredicts %0d exceed 1.05 times the reference's %0d",
+                            design_count, reference_count));
+    end
+    if (mode != "ratio") return;
+    if (!sq_ref_pkg::sq_ref_carries_ratio(program_name)) begin
+      sq_tb_error($sformatf("mpki_check=ratio on %s, which does not carry the gshare ratio",
+                            program_name));
+      return;
+    end
+    if (10 * design_count > 7 * gshare_count) begin
+      sq_tb_error($sformatf("conditional mispredicts %0d exceed 0.7 times the gshare's %0d",
+                            design_count, gshare_count));
+    end
+  endfunction
+
   task automatic report();
     int sorted[$];
     real ref_mpki;
@@ -492,10 +526,12 @@ module tb;
       ref_mpki = u_backend.ref_model.cond_mpki();
       gshare_mpki = u_backend.gshare_model.cond_mpki();
       program_name = sq_ref_pkg::sq_ref_program_name(knobs.trace_file);
+      if (ref_mpki == 0.0) ratio = "no reference mispredicts";
+      else ratio = $sformatf("RTL to reference %0.3f", rtl_mpki / ref_mpki);
       if (!sq_ref_pkg::sq_ref_carries_ratio(program_name))
-        ratio = "reported, does not carry the ratio";
-      else if (gshare_mpki == 0.0) ratio = "no gshare mispredicts";
-      else ratio = $sformatf("RTL to gshare %0.3f", rtl_mpki / gshare_mpki);
+        ratio = {ratio, ", does not carry the gshare ratio"};
+      else if (gshare_mpki == 0.0) ratio = {ratio, ", no gshare mispredicts"};
+      else ratio = {ratio, $sformatf(", RTL to gshare %0.3f", rtl_mpki / gshare_mpki)};
       $display(
           "MEASURE conditional MPKI [%s]: RTL %0.3f, reference %0.3f, gshare %0.3f (%0d %s); %s",
           knobs.make_target, rtl_mpki, ref_mpki, gshare_mpki, u_backend.ref_model.cond_branches(),
@@ -512,6 +548,7 @@ module tb;
                knobs.make_target, update_drops, u_backend.blocks_committed);
     end
     bound_return_mispredicts();
+    bound_conditional_mpki();
     sq_tb_pred_pkg::final_report(knobs.make_target, knobs.ctrl, u_backend.redirects_sent);
   endtask
 
