@@ -324,9 +324,10 @@ The FTQ sends one update per committed block, in commit order, at most one per c
 would change nothing, judged from the prediction-time values in the block's metadata (for the
 bimodal arrays also from the write counts given below), is not sent.
 The rest enter a small queue per array. A queued update is a read-modify-write of one row, or a
-plain write where the row holds one entry and the update has all of it. It issues in a cycle in
-which prediction does not read its bank. Updates to different rows issue out of order and updates
-to one row stay in order. A queue issues to every bank that the prediction read of the cycle does
+plain write where the row holds one entry and the update has all of it. The BTB's updates are
+read-modify-writes of their set (below). An update issues in a cycle in which prediction does
+not read its bank. Updates to different rows issue out of order and updates to one row stay in
+order. A queue issues to every bank that the prediction read of the cycle does
 not use, one entry per bank. An update's wait counts from its entry into the queue and goes on
 through its read. An update that has waited eight cycles holds S0 for one cycle: no block moves
 from S0 and no prediction read is made, so every aged entry takes its bank and no prediction ever
@@ -349,10 +350,15 @@ the block's taken end. Such a CFI was not executed: it enters the BTB entry but 
 The BTB is written when the committed block has a CFI and it missed the BTB, was redirected by
 pre-decode or the back end, or its predicted slots differ from the pre-decoded ones up to the
 block's end. The entry is
-built from the pre-decode summary, with indirect targets from the committed next PC, into the hit
-way or a pseudo-random victim. The bimodal arrays take one update for each conditional branch that
-the block executed (slot offset at or before its end), unless the captured P and H already equal
-the outcome and no counted update of the branch's bucket (below) can have landed after the block's
+built from the pre-decode summary, with indirect targets from the committed next PC. The update
+reads the four ways of its set and writes the way that holds the block's tag with a valid slot.
+When no way does, it writes the hit way, or a pseudo-random victim for a block that missed. A set
+therefore never holds one tag in two valid ways. A tight loop shows why the read is needed. Its
+block misses the BTB on every pass that is predicted before the first write lands, and each of
+those passes commits as a miss. Without the read, each one would take a victim way of its own.
+
+The bimodal arrays take one update for each conditional branch that the block executed (slot
+offset at or before its end), unless the captured P and H already equal the outcome and no counted update of the branch's bucket (below) can have landed after the block's
 read. The micro-BTB counters, which are flops, train on the same executed branches with no filter.
 
 About 48 blocks are in flight between a block's prediction and its commit, so the captured P and H

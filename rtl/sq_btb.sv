@@ -1,8 +1,9 @@
 // Main BTB: BtbSets sets of BtbWays block entries, split into PredBanks banks by the low set bits.
 // Each way of a bank is its own single-port SRAM, so a prediction reads the four ways of one set in
-// S0 and compares partial tags in S1, and an update writes one whole way with no read. Commit
-// updates that would change the entry wait in one queue that serves every bank in parallel, and a
-// reset sweep zeroes every set.
+// S0 and compares partial tags in S1. Commit updates that would change the entry wait in one queue
+// that serves every bank in parallel. Each update reads its set first and writes the way that
+// already holds its tag, so that blocks which commit several times before their first write lands
+// never take a second way. A reset sweep zeroes every set.
 module sq_btb
   import sq_pkg::*;
 #(
@@ -135,6 +136,7 @@ module sq_btb
   btb_write_t [Banks-1:0] issue_data;
   logic [Banks-1:0] rmw_valid;
   logic [Banks-1:0][WriteBits-1:0] rmw_data;
+  logic [Banks-1:0][WriteBits-1:0] rmw_wdata;
   logic [$clog2(Cfg.UpdQueueDepth+1)-1:0] queue_count;
 
   assign pred_bank = req_pc_i[PacketBits+:BankBits];
@@ -145,7 +147,7 @@ module sq_btb
       .Cfg     (Cfg),
       .RowBits (RowBits),
       .DataBits(WriteBits),
-      .Rmw     (1'b0)
+      .Rmw     (1'b1)
   ) u_updq (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -163,7 +165,7 @@ module sq_btb
       .issue_data_o (issue_data),
       .rmw_valid_o  (rmw_valid),
       .rmw_data_o   (rmw_data),
-      .rmw_wdata_i  (rmw_data),
+      .rmw_wdata_i  (rmw_wdata),
       .count_o      (queue_count),
       .sweep_o      (sweep),
       .sweep_row_o  (sweep_row)
@@ -189,7 +191,7 @@ module sq_btb
       logic [EntryBits-1:0] rdata;
 
       assign req = sweep || bank_pred_read[bank] ||
-          (bank_update[bank] && issue_data[bank].way == WayBits'(way));
+          (bank_update[bank] && (!issue_write[bank] || issue_data[bank].way == WayBits'(way)));
 
       sq_sram_sp #(
           .Depth(Rows),
@@ -197,7 +199,7 @@ module sq_btb
       ) u_sram (
           .clk_i  (clk_i),
           .req_i  (req),
-          .we_i   (sweep || bank_update[bank]),
+          .we_i   (sweep || (bank_update[bank] && issue_write[bank])),
           .addr_i (addr),
           .wdata_i(sweep ? '0 : issue_data[bank].entry),
           .rdata_o(rdata)
@@ -205,6 +207,30 @@ module sq_btb
 
       assign bank_rdata[bank][way] = rdata;
     end
+  end
+
+  // Way of an update, from its set read. A way that holds the same tag with a valid slot takes
+  // the write, else the hit way or victim chosen at commit. No other write of the row can land
+  // between the read and the write, because the queue keeps updates of one row in order.
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_rmw
+    btb_write_t queued;
+    btb_write_t merged;
+    logic [BtbTagBits-1:0] queued_tag;
+
+    assign queued = btb_write_t'(rmw_data[bank]);
+    assign queued_tag = queued.entry.tag;
+
+    always_comb begin
+      merged = queued;
+      for (int way = Ways - 1; way >= 0; way--) begin
+        if (bank_rdata[bank][way].tag == queued_tag &&
+            (bank_rdata[bank][way].slots[0].valid || bank_rdata[bank][way].slots[1].valid)) begin
+          merged.way = WayBits'(way);
+        end
+      end
+    end
+
+    assign rmw_wdata[bank] = merged;
   end
 
   // S1 registers
@@ -282,10 +308,13 @@ module sq_btb
       sweep |-> bank_pred_read == '0 && bank_update == '0)
   else $error("BTB access during the reset sweep");
 
-  a_plain_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (issue_write | ~issue_valid) == '1 && rmw_valid == '0)
-  else $error("BTB update queue asked for a read");
+  a_read_data_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) resp_valid_q |-> !rmw_valid[resp_bank_q])
+  else $error("BTB bank read data claimed by the lookup and the update queue");
+
+  a_one_way_per_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) resp_valid_q |-> $onehot0(way_hit))
+  else $error("BTB lookup matched %b, one block in several ways", way_hit);
 
   a_drop_only_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drop_o |-> sweep || queue_count == $bits(

@@ -96,6 +96,8 @@ module tb_btb;
   int unsigned checked_reads;
   int unsigned last_land_cycle;
   int unsigned last_hold_cycle;
+  int unsigned hold_log[$];
+  int unsigned merged;
   int unsigned land_log[$];
   int unsigned sweep_cycles;
 
@@ -350,7 +352,7 @@ module tb_btb;
         if (sweep_cycles != Rows) fail($sformatf("sweep took %0d cycles", sweep_cycles));
       end
 
-      // Update writes of this cycle
+      // Update reads and writes of this cycle
       bank_written = '0;
       if (!busy) begin
         for (int unsigned bank = 0; bank < Banks; bank++) begin
@@ -364,14 +366,24 @@ module tb_btb;
           end
           if (written_way >= 0) begin
             int unsigned set;
-            exp_write_t  expected;
+            exp_write_t expected;
+            int found_way;
             bank_written[bank] = 1'b1;
             if (sram_req[bank] != (Ways)'(1 << written_way)) fail("write shares the bank");
             set = sram_addr[bank][written_way] * Banks + bank;
             if (!pending.exists(int'(set)) || pending[int'(set)].size() == 0) begin
               fail($sformatf("unexpected write to set %0d", set));
             end else begin
-              expected = pending[int'(set)].pop_front();
+              expected  = pending[int'(set)].pop_front();
+              found_way = -1;
+              for (int unsigned way = 0; way < Ways; way++) begin
+                sq_btb_entry_t stored;
+                stored = model_get(set, way);
+                if (found_way < 0 && stored.tag == expected.entry.tag &&
+                    (stored.slots[0].valid || stored.slots[1].valid)) begin
+                  found_way = int'(way);
+                end
+              end
               if (sram_wdata[bank][written_way] !== expected.entry) begin
                 fail($sformatf(
                      "set %0d written %h, expected %h",
@@ -380,7 +392,18 @@ module tb_btb;
                      expected.entry
                      ));
               end
-              if (expected.fixed_way && expected.way != 2'(written_way)) begin
+              // The way that holds the tag takes the write, else the hit way
+              if (found_way >= 0) begin
+                if (found_way != written_way) begin
+                  fail($sformatf(
+                       "set %0d written in way %0d, its tag is held in way %0d",
+                       set,
+                       written_way,
+                       found_way
+                       ));
+                end
+                if (!expected.fixed_way || expected.way != 2'(found_way)) merged++;
+              end else if (expected.fixed_way && expected.way != 2'(written_way)) begin
                 fail($sformatf(
                      "set %0d written in way %0d, expected way %0d", set, written_way, expected.way
                      ));
@@ -397,13 +420,19 @@ module tb_btb;
       // Read issued in this cycle
       exp_read  = req_valid;
       exp_valid = req_valid && enable && !busy;
-      if (exp_valid && bank_written[req_pc[PacketBits+:BankBits]]) begin
-        fail("update on the bank of a prediction read");
+      if (exp_valid) begin
+        int unsigned pred_bank;
+        pred_bank = int'(req_pc[PacketBits+:BankBits]);
+        if (sram_req[pred_bank] != '1 || sram_we[pred_bank] != '0 ||
+            sram_addr[pred_bank][0] != RowBits'(req_pc[PacketBits+BankBits+:RowBits])) begin
+          fail("update on the bank of a prediction read");
+        end
       end
       if (req_want && aged) begin
-        if (bank_written == '0) fail("prediction held with no update issued");
+        if (bank_written == '0 && sram_req == '0) fail("prediction held with no update issued");
         held++;
         last_hold_cycle = cycle;
+        hold_log.push_back(cycle);
       end
       ref_lookup(req_pc, exp_hit, exp_way, exp_entry);
       exp_pc = req_pc;
@@ -495,7 +524,8 @@ module tb_btb;
     step();
   endtask
 
-  // An update behind reads of its bank holds one prediction once it has waited
+  // An update behind reads of its bank holds the prediction once it has waited, for its set read
+  // and, still aged, for its write two cycles later
   task automatic hold_test();
     int unsigned bank;
     int unsigned start;
@@ -509,16 +539,18 @@ module tb_btb;
     req_pc = pred_pc;
     update = random_update(int'(bank), 1'b1);
     held_before = held;
+    hold_log.delete();
     step();
     start  = cycle;
     update = '0;
-    repeat (HoldLatency + 4) step();
+    repeat (2 * HoldLatency + 4) step();
     idle();
-    if (last_land_cycle != start + HoldLatency) begin
+    if (last_land_cycle != start + HoldLatency + 2) begin
       fail($sformatf("update waited %0d cycles behind reads of its bank", last_land_cycle - start));
     end
-    if (held != held_before + 1 || last_hold_cycle != last_land_cycle) begin
-      fail("aged update did not hold exactly one prediction");
+    if (held != held_before + 2 || hold_log.size() != 2 || hold_log[0] != start + HoldLatency ||
+        hold_log[1] != last_land_cycle) begin
+      fail("aged update did not hold exactly two predictions, at its read and its write");
     end
     drain();
   endtask
@@ -545,14 +577,14 @@ module tb_btb;
            Depth
            ));
     end
-    repeat (Depth * HoldLatency + 4) step();
+    repeat (2 * Depth * (HoldLatency + 1) + 4) step();
     idle();
     if (pending_total() != 0) fail("queued updates did not land behind a busy bank");
   endtask
 
   // A loop through consecutive packets: prediction reads packet k while the entry of packet k
   // enters the queue. The queue must write one entry per cycle with no drop and no held
-  // prediction, because each write falls in a bank that prediction leaves free.
+  // prediction, because each read and write falls in a bank that prediction leaves free.
   task automatic stream_test(input int unsigned blocks);
     sq_vaddr_t base;
     sq_vaddr_t pc;
@@ -593,7 +625,7 @@ module tb_btb;
     if (landed - landed_before != blocks || land_log.size() != blocks) begin
       fail($sformatf("stream of %0d updates: %0d landed", blocks, landed - landed_before));
     end else begin
-      if (land_log[0] > first + 1)
+      if (land_log[0] > first + 3)
         fail($sformatf("first update landed after %0d cycles", land_log[0] - first));
       for (int unsigned i = 1; i < blocks; i++) begin
         if (land_log[i] != land_log[i-1] + 1) begin
@@ -605,6 +637,39 @@ module tb_btb;
           break;
         end
       end
+    end
+  endtask
+
+  // One block that missed commits several times before its first write lands, as a tight loop
+  // does. Every copy must land in the way of the first, so the set holds the block once.
+  task automatic repeat_test(input int unsigned copies);
+    sq_pred_update_t upd;
+    sq_btb_entry_t stored;
+    int unsigned holders;
+    int unsigned set;
+    drain();
+    enable = 1'b1;
+    upd = random_update(-1, 1'b1);
+    set = set_of(upd.pc);
+    for (int unsigned copy = 0; copy < copies; copy++) begin
+      req_want = $urandom_range(1);
+      req_pc   = random_pc(-1);
+      update   = upd;
+      step();
+      update = '0;
+      repeat ($urandom_range(3)) step();
+    end
+    drain();
+    holders = 0;
+    for (int unsigned way = 0; way < Ways; way++) begin
+      stored = model_get(set, way);
+      if (stored.tag == ref_tag(upd.pc) && (stored.slots[0].valid || stored.slots[1].valid)) begin
+        holders++;
+      end
+    end
+    if (holders != 1) begin
+      fail($sformatf("block written %0d times is held in %0d ways of set %0d", copies, holders, set
+           ));
     end
   endtask
 
@@ -637,6 +702,7 @@ module tb_btb;
     for (int unsigned i = 0; i < 8; i++) hold_test();
     for (int unsigned i = 0; i < 4; i++) drop_test();
     for (int unsigned i = 0; i < 4; i++) stream_test(64 + 16 * i);
+    for (int unsigned i = 0; i < 16; i++) repeat_test(2 + i % 6);
 
     // Random traffic on few sets, then on one bank
     random_traffic(RandomCycles / 2, 60, 1'b0);
@@ -660,9 +726,9 @@ module tb_btb;
     read_all();
 
     $display(
-        "tb_btb: small %0d, %0d updates sent, %0d landed, %0d dropped, %0d reads checked (%0d hits), %0d held",
-        Small, sent, landed, dropped, checked_reads, hits, held);
-    if (errors != 0 || landed == 0 || hits == 0 || held == 0) begin
+        "tb_btb: small %0d, %0d updates sent, %0d landed (%0d merged), %0d dropped, %0d reads checked (%0d hits), %0d held",
+        Small, sent, landed, merged, dropped, checked_reads, hits, held);
+    if (errors != 0 || landed == 0 || merged == 0 || hits == 0 || held == 0) begin
       $error("tb_btb FAILED with %0d errors", errors);
       $fatal(1);
     end
