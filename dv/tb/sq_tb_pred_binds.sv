@@ -52,3 +52,49 @@ bind sq_pred_updq sq_tb_updq_count u_count (
     .push_drop_o (push_drop_o),
     .sweep_o     (sweep_o)
 );
+
+bind sq_btb sq_tb_btb_copies #(
+    .Cfg(Cfg)
+) u_btb_copies (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .req_i({
+      g_bank[3].g_way[3].u_sram.req_i,
+      g_bank[3].g_way[2].u_sram.req_i,
+      g_bank[3].g_way[1].u_sram.req_i,
+      g_bank[3].g_way[0].u_sram.req_i,
+      g_bank[2].g_way[3].u_sram.req_i,
+      g_bank[2].g_way[2].u_sram.req_i,
+      g_bank[2].g_way[1].u_sram.req_i,
+      g_bank[2].g_way[0].u_sram.req_i,
+      g_bank[1].g_way[3].u_sram.req_i,
+      g_bank[1].g_way[2].u_sram.req_i,
+      g_bank[1].g_way[1].u_sram.req_i,
+      g_bank[1].g_way[0].u_sram.req_i,
+      g_bank[0].g_way[3].u_sram.req_i,
+      g_bank[0].g_way[2].u_sram.req_i,
+      g_bank[0].g_way[1].u_sram.req_i,
+      g_bank[0].g_way[0].u_sram.req_i
+    }),
+    .we_i({
+      g_bank[3].g_way[0].u_sram.we_i,
+      g_bank[2].g_way[0].u_sram.we_i,
+      g_bank[1].g_way[0].u_sram.we_i,
+      g_bank[0].g_way[0].u_sram.we_i
+    }),
+    .addr_i({
+      g_bank[3].g_way[0].u_sram.addr_i,
+      g_bank[2].g_way[0].u_sram.addr_i,
+      g_bank[1].g_way[0].u_sram.addr_i,
+      g_bank[0].g_way[0].u_sram.addr_i
+    }),
+    .wdata_i({
+      g_bank[3].g_way[0].u_sram.wdata_i,
+      g_bank[2].g_way[0].u_sram.wdata_i,
+      g_bank[1].g_way[0].u_sram.wdata_i,
+      g_bank[0].g_way[0].u_sram.wdata_i
+    }),
+    .rdata_i(bank_rdata),
+    .resp_valid_i(resp_valid_q),
+    .resp_bank_i(resp_bank_q)
+);

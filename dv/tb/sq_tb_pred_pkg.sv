@@ -27,6 +27,10 @@ package sq_tb_pred_pkg;
   longint unsigned sweeps_seen;
   longint unsigned sweep_drops;
 
+  // Main BTB sets that hold one tag in two valid ways, now and over the run
+  int btb_copy_sets;
+  longint unsigned btb_copies_made;
+
   // Update-queue traffic per instance path
   longint unsigned queue_pushes[string];
   longint unsigned queue_drops[string];
@@ -245,6 +249,12 @@ package sq_tb_pred_pkg;
       sq_tb_error("history checker: no restore checked after back-end redirects");
     if (hist_present && checkpoints_checked == 0)
       sq_tb_error("history checker: no commit checkpoint checked");
+    $display("MEASURE BTB copies [%s]: %0d sets hold a block twice at the end, %0d %s", target,
+             btb_copy_sets, btb_copies_made, "writes made a second copy");
+    if (btb_copies_made != 0)
+      sq_tb_error($sformatf(
+                  "main BTB: %0d writes placed a block in a second way of its set", btb_copies_made
+                  ));
     drops = drops_matching("u_tage", pushes);
     $display("MEASURE TAGE queues [%s]: %0d pushes, %0d drops", target, pushes, drops);
     drops = drops_matching("u_bim", pushes);
