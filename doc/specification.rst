@@ -745,11 +745,15 @@ alternates. A lookup that finds more than one first line with the block's tag us
 lowest way, and the others lose their valid bits with their second lines in the same cycle. The
 way mux selects one line, so two copies never mix.
 
-F1 decides only when the F2 register is empty, because the pending state of the block settles when
-the block before it leaves F2. Until then the block stays in F1 and both caches are read again
-each cycle. A hit then waits in F1 until F3 and F4 are empty, the queue has room for twice the
-decode width and it can hold one more block for its S2 result. A miss goes down the
-instruction-cache path in the same cycle, and only then may the instruction cache start a miss.
+A block that misses the micro-op cache goes down the instruction-cache path as soon as F2 can take
+it, and only then may the instruction cache start a miss. A block that hits decides only when the
+F2 register is empty, because the pending state of the block settles when the block before it
+leaves F2. Until then the block stays in F1 and both caches are read again each cycle. A hit then
+waits in F1 until F3 and F4 are empty, the queue has room for twice the decode width and it can
+hold one more block for its S2 result. A miss does not wait for the pending state, because the
+settled state can only turn it into a hit, and the instruction-cache path delivers the same
+micro-ops. Were it to wait, the block after a redirect target would often still be in F1 when S2
+reports it, and an override would fetch it again, which costs four cycles of the redirect penalty.
 
 Pre-decode check and pending half
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -265,8 +265,10 @@ module sq_fetch
       .axi_r_ready_o     (axi_r_ready_o)
   );
 
-  // Micro-op cache. A looked-up block decides in F1 once F2 is empty, because the pending half
-  // that its hit depends on is settled only then. A hit waits for F3, F4 and queue room.
+  // Micro-op cache. A looked-up block that hits decides in F1 once F2 is empty, because the pending
+  // half that its hit depends on is settled only then. A hit waits for F3, F4 and queue room. A
+  // miss goes on to F2 at once. Were it to wait for F2 to empty, a redirect target's next block
+  // would still be in F1 when S2 reports it, and an override would fetch it again.
   logic uopc_build;
   logic f0_lookup;
   logic uopc_rd;
@@ -287,7 +289,7 @@ module sq_fetch
   // with that cycle, else it would take the instruction-cache path once per pass of a loop
   assign f0_lookup = uopc_enable_i && !rest_pending_q && (!uopc_build || after_target_q || uopc_go);
   assign uopc_known = f1_lookup && f1_lookup_q;
-  assign uopc_wait = uopc_known && (f2_busy_i || uopc_hit || uopc_skip_q);
+  assign uopc_wait = uopc_known && (uopc_hit || uopc_skip_q);
   assign uopc_go = uopc_known && !f2_busy_i && uopc_hit && !older_busy_i && hit_ready_i;
   assign partial_go = uopc_go && uopc_partial;
 
