@@ -339,6 +339,28 @@ module tb;
     end
   endfunction
 
+  // icache_penalty_max: every redirect target served by the instruction cache is on the port within
+  // the bound, and at least one such target was measured
+  function automatic void bound_icache_penalty();
+    int unsigned bound;
+    int over = 0;
+    int worst = 0;
+    if (!$value$plusargs("icache_penalty_max=%d", bound)) return;
+    if (u_backend.penalties_icache.size() == 0) begin
+      sq_tb_error("icache_penalty_max: no redirect target was served by the instruction cache");
+      return;
+    end
+    foreach (u_backend.penalties_icache[i]) begin
+      if (u_backend.penalties_icache[i] > int'(bound)) over++;
+      if (u_backend.penalties_icache[i] > worst) worst = u_backend.penalties_icache[i];
+    end
+    if (over != 0) begin
+      sq_tb_error($sformatf(
+                  "redirect penalty on an instruction-cache hit: %0d of %0d samples over %0d, %s %0d",
+                  over, u_backend.penalties_icache.size(), bound, "worst", worst));
+    end
+  endfunction
+
   // uopc_hit_min_pct: counters sampled when the delivery window opens, so that the share of
   // blocks served by the micro-op cache leaves out the warm-up
   int unsigned uopc_hit_min_pct;
@@ -468,6 +490,7 @@ module tb;
                u_backend.penalties_refill);
     end
     bound_uopc_penalty();
+    bound_icache_penalty();
     bound_uopc_share();
     bound_uopc_hit_wait();
     if (knobs.ctrl[7]) prefetch = "on";
