@@ -331,8 +331,18 @@ not use, one entry per bank. An update's wait counts from its entry into the que
 through its read. An update that has waited eight cycles holds S0 for one cycle: no block moves
 from S0 and no prediction read is made, so every aged entry takes its bank and no prediction ever
 sees a partial read. A read-modify-write that is aged at its read is still aged at its write, so
-it holds S0 for both. An update that meets a full queue is dropped and counted in
-UPDATE_DROP. The bimodal arrays and the BTB have one queue each, and so does every TAGE table. The
+it holds S0 for both.
+
+A redirect target never waits for an update, because the redirect budgets have no cycle to spare.
+S0 does not hold in the cycle after a redirect, which is the cycle in which the target is in S0.
+An aged update whose bank the target reads then stays in the queue, and an aged update of another
+bank goes as usual. The redirect cycle itself makes no prediction read, so a held-back update
+finds S0 held in the next cycle and goes one cycle later than it would have. For example, an
+update that reaches its eighth cycle in the cycle after a back-end redirect, on the bank of the
+target, issues one cycle later, and the target enters S0 and F0 in cycle 1 as the budget
+requires.
+
+An update that meets a full queue is dropped and counted in UPDATE_DROP. The bimodal arrays and the BTB have one queue each, and so does every TAGE table. The
 three indirect tables have one queue each and share a store of four pending targets, and an
 update that finds the store full is dropped like one that meets a full queue.
 

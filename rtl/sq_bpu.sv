@@ -2,9 +2,10 @@
 // S0 holds the PC, searches the micro-BTB, takes a return's target from the return stack, adds the
 // block to the speculative history and return stack, allocates it in the FTQ and reads the BTB,
 // bimodal, TAGE and indirect arrays. S0 holds for a cycle in which any array has an aged update,
-// so that every such update finds its bank free. S1 turns the array data into the final prediction and compares
-// it with S0's, and S2 writes it to the FTQ and overrides S0 when the two differ, rebuilding the
-// history and return stack from the block's checkpoint. Every redirect source is ranked here.
+// so that every such update finds its bank free, but never in the cycle after a redirect. S1 turns
+// the array data into the final prediction and compares it with S0's, and S2 writes it to the FTQ
+// and overrides S0 when the two differ, rebuilding the history and return stack from the block's
+// checkpoint. Every redirect source is ranked here.
 module sq_bpu
   import sq_pkg::*;
 #(
@@ -168,14 +169,22 @@ module sq_bpu
 
   assign s0_pc = s0_pc_q;
 
-  // Aged updates, all from queue flops
+  // Aged updates, all from queue flops. A redirect target never waits for one: an update aged in
+  // the cycle after a redirect yields its bank and goes in the next cycle, because the redirect
+  // cycle itself made no prediction read.
   logic btb_aged;
   logic bim_aged;
   logic tage_aged;
   logic ind_aged;
+  logic redirect_q;
   logic update_hold;
 
-  assign update_hold = btb_aged || bim_aged || tage_aged || ind_aged;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) redirect_q <= 1'b0;
+    else redirect_q <= redirect_o.valid;
+  end
+
+  assign update_hold = (btb_aged || bim_aged || tage_aged || ind_aged) && !redirect_q;
 
   assign alloc_valid_o = s0_valid_q && !redirect_o.valid && !update_hold;
   assign alloc_pc_o = s0_pc;
@@ -744,6 +753,10 @@ module sq_bpu
   a_hold_for_aged :
   assert property (@(posedge clk_i) disable iff (!rst_ni) update_hold |-> !s0_fire)
   else $error("sq_bpu: S0 block moved on while an update is aged");
+
+  a_target_not_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) redirect_o.valid |=> !update_hold)
+  else $error("sq_bpu: a redirect target held for an aged update");
 
   a_train_only_s2 :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ubtb_train |-> s2_valid_q)

@@ -1,9 +1,10 @@
 // Commit-update queue of one banked predictor array.
 // Entries are kept in age order (slot 0 oldest, collapsing on removal). Every bank that the
 // prediction does not read takes its oldest ready entry, so updates to different banks retire in
-// parallel. An entry that has waited UpdMaxWait cycles raises aged_o, and the owner holds S0 for
-// that cycle so that the entry finds its bank free. With Rmw set an entry reads its row, takes the
-// modified row from the array in the next cycle and writes it later. After reset the queue walks
+// parallel. An entry that has waited UpdMaxWait cycles raises aged_o, and the owner holds S0 so that
+// the entry finds its bank free, except in the cycle after a redirect, where the aged entry yields
+// its bank to the prediction and waits one more cycle. With Rmw set an entry reads its row, takes
+// the modified row from the array in the next cycle and writes it later. After reset the queue walks
 // every row once for the clearing sweep of the array, and drops the updates that arrive meanwhile.
 module sq_pred_updq
   import sq_pkg::*;
@@ -26,7 +27,7 @@ module sq_pred_updq
     input  logic [DataBits-1:0] push_data_i,
     output logic                push_drop_o,
 
-    // Prediction read of this cycle, never made while aged_o is set
+    // Prediction read of this cycle, made while aged_o is set only right after a cycle without one
     input  logic                pred_valid_i,
     input  logic [BankBits-1:0] pred_bank_i,
     output logic                aged_o,
@@ -117,7 +118,8 @@ module sq_pred_updq
   assign aged_o = aged != '0;
 
   // Per-bank select: oldest ready entry when prediction leaves the bank free. Waits grow with age,
-  // so an aged entry is always the oldest ready one of its bank.
+  // so an aged entry is always the oldest ready one of its bank. An aged entry on the bank that the
+  // prediction reads stays aged and goes in the next cycle.
   logic [Banks-1:0][Depth-1:0] bank_aged;
   logic [Banks-1:0][Depth-1:0] bank_ready;
   logic [Banks-1:0][Depth-1:0] pick;
@@ -274,6 +276,13 @@ module sq_pred_updq
   end
 
   // Assertions
+  logic pred_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) pred_q <= 1'b0;
+    else pred_q <= pred_valid_i;
+  end
+
   logic [Depth-1:0] valid_gaps;
   logic [Depth-1:0] wait_over;
   logic [Banks-1:0] pick_bad;
@@ -305,7 +314,8 @@ module sq_pred_updq
         end
       end
       idle_with_work[bank] = bank_ready[bank] != '0 && !pred_reads[bank] && !issue_valid_o[bank];
-      aged_skipped[bank]   = bank_aged[bank] != '0 && (pick[bank] & bank_aged[bank]) == '0;
+      aged_skipped[bank]   = bank_aged[bank] != '0 && !pred_reads[bank] &&
+          (pick[bank] & bank_aged[bank]) == '0;
     end
   end
 
@@ -330,10 +340,11 @@ module sq_pred_updq
   assert property (@(posedge clk_i) disable iff (!rst_ni) pick_order_bad == '0)
   else $error("update issued ahead of an older update of the same row");
 
-  // The owner holds S0 while an entry is aged, so no prediction read is ever refused its bank
-  a_pred_never_meets_aged :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pred_valid_i |-> !aged_o)
-  else $error("prediction read made while an update is aged");
+  // The owner holds S0 while an entry is aged, except in the cycle after a redirect, which follows
+  // a cycle without a prediction read. So an aged entry yields its bank at most once in a row.
+  a_pred_meets_aged_after_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pred_valid_i && aged_o |-> !pred_q)
+  else $error("prediction read made while an update is aged, after a cycle with a read");
 
   a_pred_bank_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -33,9 +33,12 @@ module sq_formal_updq
   localparam int unsigned First = 0;
   localparam int unsigned Second = 1;
 
-  // An aged update holds S0, so from then on prediction takes no bank access. Every update ahead
-  // of it on its bank needs one access, or a read and a write two cycles apart.
-  localparam int unsigned Bound = MaxWait + (Rmw ? 3 : 1) * Depth;
+  // An aged update holds S0, except right after a cycle without a prediction read, so from then on
+  // prediction takes at most every other cycle. Every update ahead of it on its bank needs one
+  // access, or a read and a write two cycles apart. A plain write keeps the bound it had when aged
+  // updates always held S0, and a read-modify-write needs one more cycle per queue slot. Both are
+  // the smallest bounds that the proof passes with at this size.
+  localparam int unsigned Bound = MaxWait + (Rmw ? 4 : 1) * Depth;
 
   typedef logic [UpdqDataBits-1:0] mark_t;
   typedef logic [AgeBits-1:0] age_t;
@@ -112,9 +115,17 @@ module sq_formal_updq
   end
 `endif
 
-  // The owner makes no prediction read while an update is aged
-  m_no_read_when_aged :
-  assume property (@(posedge clk_i) !rst_ni || !(pred_valid_i && aged_o));
+  // The owner makes a prediction read while an update is aged only in the cycle after a redirect,
+  // and a redirect cycle makes no read
+  logic pred_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) pred_q <= 1'b0;
+    else pred_q <= pred_valid_i;
+  end
+
+  m_read_when_aged_after_idle :
+  assume property (@(posedge clk_i) !rst_ni || !(pred_valid_i && aged_o && pred_q));
 
   // Marked updates. A marked push that is dropped marks nothing, so a later one may take the mark.
   logic push_accept;

@@ -18,7 +18,10 @@ module tb_formal_updq;
   logic watch_first;
   logic watch_second;
   logic aged;
+  logic redirect;
+  logic after_redirect;
   int unsigned aged_cycles;
+  int unsigned yield_cycles;
   int unsigned pushes;
 
   sq_formal_updq #(
@@ -54,7 +57,10 @@ module tb_formal_updq;
     pred_bank = 1'b0;
     watch_first = 1'b0;
     watch_second = 1'b0;
+    redirect = 1'b0;
+    after_redirect = 1'b0;
     aged_cycles = 0;
+    yield_cycles = 0;
     pushes = 0;
     rst_n = 1'b0;
     for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
@@ -65,14 +71,21 @@ module tb_formal_updq;
       push_row = UpdqRowBits'($urandom_range(cycle % 1000 < 500 ? 0 : Rows - 1));
       watch_first = $urandom_range(9) == 0;
       watch_second = $urandom_range(3) == 0;
+      // A redirect cycle makes no read, and the cycle after it reads even when an update is aged
+      after_redirect = redirect;
+      redirect = rst_n && $urandom_range(99) < 10;
       #1;
-      pred_valid = rst_n && !aged && $urandom_range(99) < 80;
+      pred_valid = rst_n && !redirect && (after_redirect || !aged) && $urandom_range(99) < 80;
       pred_bank  = 1'($urandom);
       if (aged) aged_cycles++;
+      if (aged && pred_valid) yield_cycles++;
       if (push_valid) pushes++;
     end
-    $display("FORMAL-TB updq Rmw=%0d pushes %0d, aged cycles %0d", Rmw, pushes, aged_cycles);
-    if (aged_cycles == 0 || pushes == 0) $fatal(1, "FORMAL-TB updq: stimulus never aged an update");
+    $display("FORMAL-TB updq Rmw=%0d pushes %0d, aged cycles %0d, reads while aged %0d", Rmw,
+             pushes, aged_cycles, yield_cycles);
+    if (aged_cycles == 0 || yield_cycles == 0 || pushes == 0) begin
+      $fatal(1, "FORMAL-TB updq: stimulus never aged an update or never read while one was aged");
+    end
     $display("FORMAL-TB updq PASS");
     $finish;
   end

@@ -181,6 +181,8 @@ module tb;
   int unsigned n_restores_s2;
   int unsigned n_restore_fires;
   int unsigned n_ras_returns;
+  int unsigned n_aged_after_redirect;
+  logic redirect_prev;
   int unsigned n_ind_targets;
   int unsigned n_tage_flips;
   int unsigned n_hist_checks;
@@ -228,6 +230,7 @@ module tb;
       ras.depth = 0;
       restore_due = 1'b0;
       restore_due_s2 = 1'b0;
+      redirect_prev = 1'b0;
       foreach (blocks[i]) blocks[i].fired = 1'b0;
     end else begin
       cycle++;
@@ -255,9 +258,11 @@ module tb;
       end
 
       // S0 offers a block in every cycle without a redirect or an aged update, from the second
-      // cycle after reset
-      check(alloc_valid == (cycle > 1 && !redirect.valid && !any_aged()),
+      // cycle after reset. An aged update never holds the cycle after a redirect.
+      check(alloc_valid == (cycle > 1 && !redirect.valid && !(any_aged() && !redirect_prev)),
             "S0 valid differs from no redirect and no aged update");
+      if (redirect_prev && any_aged() && !redirect.valid) n_aged_after_redirect++;
+      redirect_prev = redirect.valid;
       if (alloc_valid) begin
         check(alloc_pc == expect_pc, $sformatf("S0 PC %h, expected %h", alloc_pc, expect_pc));
         check(!alloc_pred.taken ? alloc_next_pc == fall_through(alloc_pc, alloc_pred.end_offset
@@ -860,6 +865,14 @@ module tb;
     repeat (3) tick();
     ind_aged_knob = 1'b0;
 
+    // A redirect target is not held by an aged update, and the cycle after it is
+    start_fires = n_aged_after_redirect;
+    tage_aged_knob = 1'b1;
+    restart_at(PcA);
+    repeat (3) tick();
+    tage_aged_knob = 1'b0;
+    check(n_aged_after_redirect == start_fires + 1, "an aged update held a redirect target");
+
     // Busy arrays, enables
     btb_busy_knob = 1'b1;
     repeat (20) tick();
@@ -949,6 +962,8 @@ module tb;
           "too few restores from the FTQ");
     check(n_ras_returns > 50 && n_ind_targets > 20 && n_tage_flips > 200,
           "too few returns, indirect targets or TAGE directions");
+    $display("tb: %0d redirect targets met an aged update", n_aged_after_redirect);
+    check(n_aged_after_redirect > 1, "no redirect target met an aged update");
 
     $display("tb: %0d blocks, %0d overrides, %0d checks", fires, overrides, checks);
     $display("%0d passed, %0d failed", checks - errors, errors);

@@ -1,5 +1,6 @@
 // Unit testbench of the predictor update queue, with the testbench as the owning array. Like the
-// BPU, the owner makes no prediction read while the queue reports an aged entry.
+// BPU, the owner makes no prediction read while the queue reports an aged entry, except in the
+// cycle after a redirect, and a redirect cycle makes no read.
 module tb_updq;
   import sq_pkg::*;
 
@@ -31,6 +32,8 @@ module tb_updq;
   logic pred_valid;
   logic [BankBits-1:0] pred_bank;
   logic pred_read;
+  logic redirect;
+  logic after_redirect_q;
   logic aged;
   logic [Banks-1:0] issue_valid;
   logic [Banks-1:0] issue_write;
@@ -71,7 +74,12 @@ module tb_updq;
       .sweep_row_o  (sweep_row)
   );
 
-  assign pred_read = pred_valid && !aged;
+  assign pred_read = pred_valid && !redirect && (!aged || after_redirect_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) after_redirect_q <= 1'b0;
+    else after_redirect_q <= redirect;
+  end
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -106,6 +114,7 @@ module tb_updq;
   int unsigned dropped;
   int unsigned retired;
   int unsigned held;
+  int unsigned yielded;
   int unsigned parallel;
   int unsigned sweep_cycles;
   int unsigned next_id;
@@ -145,9 +154,11 @@ module tb_updq;
         fail($sformatf("sweep took %0d cycles", sweep_cycles));
       end
 
-      // Bank use: never the bank of a prediction read, which an aged update holds off instead
+      // Bank use: never the bank of a prediction read, which an aged update holds off instead,
+      // except in the cycle after a redirect, where the aged update yields
       if (pred_read && issue_valid[pred_bank]) fail("update issued on the prediction's bank");
-      if (pred_valid && aged) held++;
+      if (pred_valid && !redirect && aged && !pred_read) held++;
+      if (pred_read && aged) yielded++;
       if ($countones(issue_valid) > 1) parallel++;
 
       // Reads and writes of this cycle
@@ -236,6 +247,7 @@ module tb_updq;
   task automatic idle();
     push_valid = 1'b0;
     pred_valid = 1'b0;
+    redirect   = 1'b0;
   endtask
 
   task automatic push(input int unsigned bank, input int unsigned row);
@@ -289,6 +301,7 @@ module tb_updq;
       if ($urandom_range(99) == 0) stuck_bank = $urandom_range(Banks - 1);
       idle();
       pred_valid = $urandom_range(99) < 85;
+      redirect = $urandom_range(99) < 5;
       pred_bank = ($urandom_range(99) < stuck_pct) ? BankBits'(stuck_bank) :
           BankBits'($urandom_range(Banks - 1));
       if ($urandom_range(99) < push_pct)
@@ -368,6 +381,50 @@ module tb_updq;
     drain_and_compare();
   endtask
 
+  // Two updates of one bank behind prediction reads of it, with a redirect in the cycle in which
+  // the first ages. The first issues in the redirect cycle. The second ages in the cycle after it,
+  // yields its bank to that cycle's read, and holds the reads from the next cycle on.
+  task automatic yield_test();
+    int unsigned bank;
+    int unsigned row;
+    int unsigned held_before;
+    int unsigned yielded_before;
+    int unsigned first;
+    drain_and_compare();
+    bank = $urandom_range(Banks - 1);
+    row = $urandom_range(Rows - 1);
+    held_before = held;
+    yielded_before = yielded;
+    land_log.delete();
+    pred_valid = 1'b1;
+    pred_bank  = BankBits'(bank);
+    push(bank, row);
+    step();
+    push(bank, (row + 1) % Rows);
+    step();
+    push_valid = 1'b0;
+    first = cycle;
+    for (int unsigned i = 0; i < LatencyBound; i++) begin
+      redirect = cycle + 1 == first + MaxWait;
+      step();
+    end
+    redirect = 1'b0;
+    if (held - held_before != (Rmw ? 3 : 1) || yielded - yielded_before != 1) begin
+      fail($sformatf(
+           "%0d predictions held and %0d made past two updates",
+           held - held_before,
+           yielded - yielded_before
+           ));
+    end
+    if (land_log.size() != 2 || land_log[1] != first + MaxWait + (Rmw ? 5 : 2)) begin
+      fail($sformatf(
+           "second update, aged after a redirect, landed %0d cycles after its push",
+           (land_log.size() > 1) ? land_log[1] - first : 0
+           ));
+    end
+    drain_and_compare();
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -377,6 +434,7 @@ module tb_updq;
     do_reset();
 
     for (int unsigned i = 0; i < 4; i++) hold_test();
+    for (int unsigned i = 0; i < 4; i++) yield_test();
     for (int unsigned i = 0; i < 4; i++) stream_test(48 + 16 * i);
 
     random_traffic(RandomCycles / 4, 30, 2, 20);
@@ -394,9 +452,11 @@ module tb_updq;
     random_traffic(2000, 60, Rows, 50);
     drain_and_compare();
 
-    $display("tb_updq: rmw %0d, %0d accepted, %0d dropped, %0d retired, %0d held, %0d parallel",
-             Rmw, accepted, dropped, retired, held, parallel);
-    if (errors != 0 || dropped == 0 || held == 0 || parallel == 0 || retired == 0) begin
+    $display(
+        "tb_updq: rmw %0d, %0d accepted, %0d dropped, %0d retired, %0d held, %0d yielded, %0d parallel",
+        Rmw, accepted, dropped, retired, held, yielded, parallel);
+    if (errors != 0 || dropped == 0 || held == 0 || yielded == 0 || parallel == 0 || retired == 0)
+    begin
       $error("tb_updq FAILED with %0d errors", errors);
       $fatal(1);
     end
