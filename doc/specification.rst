@@ -98,7 +98,8 @@ second half is halfword 0 of the next. It belongs to the block that holds its se
 two blocks, held in F2. It is handed to the next block when that block starts at the following
 packet base and the block before it ran to its packet end without a taken CFI. This also holds
 across a pre-decode redirect that sends the next block to that address. In every other case the
-pending half is dropped.
+pending half is dropped. The one exception to this ownership is a micro-op cache hit on a stub
+line, which delivers the edge instruction with the block of its first half (see "Stub lines").
 
 CFIs are classified from the instruction and the RISC-V link-register hints. A register is a link
 register when it is x1 or x5.
@@ -717,8 +718,9 @@ says the block has a second line, the block's end offset, its pre-decode summary
 first half (valid bit and 16 bits) and the micro-ops without their FTQ index. The tag is the
 physical page number, the PC bits between the set index and the page offset, the start halfword,
 and whether the block began with a pending first half. Valid bits, and for every line the
-instruction-cache way, the set-index bits that the micro-op cache set does not imply and whether its
-block takes its first half from the previous 64-byte line, are flops.
+instruction-cache way, the set-index bits that the micro-op cache set does not imply, whether its
+block takes its first half from the previous 64-byte line and whether it is a stub line (see "Stub
+lines"), are flops.
 
 Lookup and hit
 ~~~~~~~~~~~~~~
@@ -896,8 +898,8 @@ blocks in F3 and F4. The block's rows leave F4 in order, one line each. The firs
 whose first micro-op is at the block's first offset (-1 with a pending half, else the start
 halfword). A row goes into the one-line fill buffer when the buffer is empty or written in the same
 cycle, and otherwise the block's fill is dropped. A block is not installed when it has no
-instruction, more than twice the decode width of instructions, or an edge instruction whose first
-half lies in the previous page. A block whose edge instruction starts in the previous 64-byte line
+instruction (except a stub, below), more than twice the decode width of instructions, or an edge
+instruction whose first half lies in the previous page. A block whose edge instruction starts in the previous 64-byte line
 is installed only when the last block that left F2 before it was still a fill candidate there, and
 no instruction-cache allocation was reported since. That block's own line holds the first half, so
 its fill flag shows that the half was not evicted before it left F2. A hit does not count, because
@@ -936,6 +938,41 @@ pseudo-random pair, and both valid bits of the pair are cleared. The second line
 odd way of that pair when the port is next free, and it sets both valid bits. A second line whose
 first was not written, or was cancelled meanwhile, is dropped, and the first stays invalid.
 
+Stub lines
+~~~~~~~~~~
+
+A block that starts at halfword H-1 of its packet and holds only the first half of an edge
+instruction has no micro-op of its own. Such a block is the target of a redirect or a taken branch
+to the edge instruction, and without a line it would take the instruction-cache path, after which
+the instruction comes with the next block once the pending half has settled in F2. That misses the
+redirect budget by three cycles. So we install such a block, which we call a stub, with the edge
+instruction in its line. The line holds one micro-op at offset H-1 with a length of two halfwords,
+and no trailing first half. A hit on it delivers the edge instruction with the stub's own FTQ index,
+in cycle 4 after a back-end redirect like any other hit.
+
+The build takes the instruction from the next block. A stub that leaves F2 as a fill candidate
+leaves a record like any other block. When the first row of the next FTQ block leaves F4 and its
+first micro-op is the edge micro-op at offset -1, that micro-op goes into the fill buffer as the
+stub's line, with its offset changed to H-1, and the next block's own fill is dropped. Because a
+stub has no rows, a third block can leave F2 while the stub and the next block still hold both
+records, and that block is not installed. A stub is
+not installed when its next packet lies in another page, when an allocation is reported in the
+cycle it leaves F2, or when the edge instruction is a branch or jump. A CFI is left out because the
+predictors see it at slot offset 0 of the next block, and a back-end redirect for it names that
+block.
+
+After a hit on a stub line, the pending state says that the half is pending and already served. The
+next block, when it starts at the following packet base with the next FTQ index, enters F2 and the
+micro-op cache lookup with a start one halfword later, at halfword 1 with no pending half, so its
+micro-ops begin after the edge instruction. Its own line is built and looked up with that start.
+An override that fetches the stub again restores the pending state that the hit replaced, as for
+any hit. The queue cuts a kept hit only when the S2-checked end differs from the served end,
+because the stub's micro-op ends one halfword past its served end.
+
+For example, in the small build a branch to 0x8000_009e, where a 32-bit ``addi`` spans the packets
+at 0x8000_0090 and 0x8000_00a0, hits the stub line of 0x8000_009e. The ``addi`` goes to the queue at
+the end of F1 with offset 7, and the block at 0x8000_00a0 is fetched from 0x8000_00a2.
+
 Inclusion and fence.i
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -950,6 +987,12 @@ way, so it loses its valid bit at an allocation in any way of the previous line'
 its record or fill buffer. For example, the line of a block at 0x8000_0200 whose first instruction
 starts at 0x8000_01fe goes with every allocation in the set of 0x8000_01c0. Such an allocation is
 rare in a loop that runs from the micro-op cache, and the flops of a second way per line are saved.
+
+A stub line draws bytes from its own packet and from the next one. It keeps the way of its own line
+like any other line. When its packet is the last of a 64-byte line, the second half lies in the
+next line, and the stub line (or its record or fill buffer) goes with every allocation in that
+line's set. A flop per line marks stub lines. For example, the stub line of 0x8000_01fe goes with
+every allocation in the set of 0x8000_0200.
 
 fence.i clears every valid bit of the micro-op cache together with the instruction cache, cancels
 the fill buffer, every record and the fill flag in F2, and from the pulse to the next back-end

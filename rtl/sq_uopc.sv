@@ -4,6 +4,8 @@
 // pre-decode summary and served up to the checked end, or up to the end of a shorter line for a
 // back-end redirect target, in which case the rest of the block is fetched separately. Lines are
 // filled from F4 whenever no lookup uses the port, and evictions and fence.i clear them by location.
+// A block that holds only the first half of an edge instruction at its packet end gets a line with
+// that instruction, so that a redirect to it hits. Such a hit makes the next block skip the half.
 module sq_uopc
   import sq_pkg::*;
 #(
@@ -40,6 +42,7 @@ module sq_uopc
     output sq_pd_redirect_t hit_redirect_o,
     output logic hit_trail_valid_o,
     output logic [15:0] hit_trail_half_o,
+    output logic hit_skip_o,
 
     // The last hit checked again against S2's prediction
     input sq_pred_t s2_pred_i,
@@ -104,6 +107,7 @@ module sq_uopc
   localparam int unsigned Halfwords = Cfg.FetchBytes / 2;
   localparam int unsigned CountBits = $clog2(DecodeWidth + 1);
   localparam int unsigned SlotBits = PacketBits - 1;
+  localparam int unsigned LinePackets = Cfg.IcacheLineBytes / Cfg.FetchBytes;
 
   if (VtagBits < 1 || IcHighBits < 1 || SetTop < LineOffsetBits) begin : g_geometry_check
     $error("sq_uopc: a set must lie inside one page and one cache line's set bits");
@@ -150,6 +154,7 @@ module sq_uopc
   sq_hw_t buf_end;
   logic buf_trail_valid;
   logic [15:0] buf_trail_half;
+  logic buf_stub;
   logic [DecodeWidth-1:0] buf_lanes;
   logic [DecodeWidth-1:0][UopBits-1:0] buf_uop;
   logic buf_written;
@@ -160,11 +165,22 @@ module sq_uopc
   logic blk_fits;
   logic blk_has_second;
   logic blk_edge;
+  logic blk_stub;
 
   assign blk_has_second = blk_count_i > 5'(DecodeWidth);
   assign blk_edge = blk_pend_i && (blk_pc_i[LineOffsetBits-1:PacketBits] == '0);
-  assign blk_fits = (blk_count_i != '0) && (blk_count_i <= 5'(2 * DecodeWidth)) &&
-      !(blk_pend_i && blk_pc_i[PageBits-1:PacketBits] == '0) && !(blk_edge && !blk_edge_ok_i);
+
+  // A stub holds only the first half of an edge instruction in the last halfword of its packet. Its
+  // line takes that instruction from the next block's first row. The next packet must lie in the
+  // same page, and an eviction in the cycle the stub leaves F2 may already have taken the line that
+  // the next block reads.
+  assign blk_stub = (blk_count_i == '0) && blk_trail_valid_i && !blk_pend_i &&
+      (blk_pc_i[PacketBits-1:1] == SlotBits'(Halfwords - 1)) &&
+      (blk_end_i == sq_hw_t'(Halfwords - 1)) && (blk_pc_i[PageBits-1:PacketBits] != '1) &&
+      !evict_valid_i;
+  assign blk_fits = ((blk_count_i != '0) && (blk_count_i <= 5'(2 * DecodeWidth)) &&
+      !(blk_pend_i && blk_pc_i[PageBits-1:PacketBits] == '0) && !(blk_edge && !blk_edge_ok_i)) ||
+      blk_stub;
 
   sq_uopc_fill #(
       .Cfg(Cfg)
@@ -182,6 +198,7 @@ module sq_uopc
       .blk_trail_valid_i(blk_trail_valid_i),
       .blk_trail_half_i (blk_trail_half_i),
       .blk_has_second_i (blk_has_second),
+      .blk_stub_i       (blk_stub),
       .row_valid_i      (row_valid_i),
       .row_lanes_i      (row_lanes_i),
       .row_uop_i        (row_uop_i),
@@ -202,6 +219,7 @@ module sq_uopc
       .buf_end_o        (buf_end),
       .buf_trail_valid_o(buf_trail_valid),
       .buf_trail_half_o (buf_trail_half),
+      .buf_stub_o       (buf_stub),
       .buf_lanes_o      (buf_lanes),
       .buf_uop_o        (buf_uop),
       .buf_written_i    (buf_written)
@@ -212,6 +230,7 @@ module sq_uopc
   logic [IcHighBits-1:0] ic_high_q[Sets][Ways];
   logic [IcWayBits-1:0] ic_way_q[Sets][Ways];
   logic edge_q[Sets][Ways];
+  logic stub_q[Sets][Ways];
 
   // Line 0 of a two-line block stays invalid until line 1 is written next to it
   logic open_valid_q;
@@ -270,7 +289,7 @@ module sq_uopc
     fill_line.has_second = buf_has_second;
     fill_line.end_offset = buf_end;
     fill_line.summary = buf_summary;
-    fill_line.trail_valid = buf_trail_valid;
+    fill_line.trail_valid = buf_trail_valid && !buf_stub;
     fill_line.trail_half = buf_trail_half;
     fill_line.lanes = buf_lanes;
     fill_line.uops = buf_uop;
@@ -338,11 +357,14 @@ module sq_uopc
   endfunction
 
   // Valid bits: the fill sets, then evictions and fence.i clear. A line whose block starts with an
-  // edge instruction from the previous cache line also goes with any way of that line's set.
+  // edge instruction from the previous cache line also goes with any way of that line's set, and a
+  // stub line whose packet ends a cache line goes with any way of the next line's set.
   logic evict_hits[Sets][Ways];
   logic [IcSetBits-1:0] evict_next_set;
+  logic [IcSetBits-1:0] evict_prev_set;
 
   assign evict_next_set = evict_set_i + 1'b1;
+  assign evict_prev_set = evict_set_i - 1'b1;
 
   always_comb begin
     for (int s = 0; s < Sets; s++) begin
@@ -351,7 +373,9 @@ module sq_uopc
         line_set = {ic_high_q[s][w], IcLowBits'(s >> (LineOffsetBits - PacketBits))};
         evict_hits[s][w] = evict_valid_i &&
             (((ic_way_q[s][w] == evict_way_i) && (line_set == evict_set_i)) ||
-             (edge_q[s][w] && (line_set == evict_next_set)));
+             (edge_q[s][w] && (line_set == evict_next_set)) ||
+             (stub_q[s][w] && ((s & (LinePackets - 1)) == LinePackets - 1) &&
+              (line_set == evict_prev_set)));
       end
     end
   end
@@ -420,6 +444,7 @@ module sq_uopc
       ic_high_q[buf_set][fill_way] <= buf_pc[IcTop-1:SetTop];
       ic_way_q[buf_set][fill_way]  <= buf_way;
       edge_q[buf_set][fill_way]    <= buf_pend && (buf_pc[LineOffsetBits-1:PacketBits] == '0);
+      stub_q[buf_set][fill_way]    <= buf_stub;
     end
     if (fill_go && !buf_second) begin
       open_set_q <= buf_set;
@@ -510,6 +535,15 @@ module sq_uopc
     for (int lane = 0; lane < DecodeWidth; lane++) count0 = count0 + CountBits'(line0.lanes[lane]);
   end
 
+  // A stub line's instruction ends one halfword past its packet, which the block's end allows when
+  // the block runs to its packet end
+  logic stub_hit;
+  logic signed [OffsetBits:0] serve_last;
+
+  assign stub_hit = found && stub_q[lookup_set][hit_way] && !check_taken &&
+      (serve_end == sq_hw_t'(Halfwords - 1));
+  assign serve_last = $signed((OffsetBits + 1)'(serve_end)) + (OffsetBits + 1)'(stub_hit);
+
   always_comb begin
     logic signed [OffsetBits:0] last;
     for (int lane = 0; lane < HitWidth; lane++) begin
@@ -527,7 +561,7 @@ module sq_uopc
       end
       last = (OffsetBits + 1)'(hit_uop_o[lane].offset) + (OffsetBits + 1)'(hit_uop_o[lane].len_hw) -
           1'b1;
-      if (last > $signed((OffsetBits + 1)'(serve_end))) hit_lanes_o[lane] = 1'b0;
+      if (last > serve_last) hit_lanes_o[lane] = 1'b0;
     end
   end
 
@@ -544,6 +578,7 @@ module sq_uopc
   assign hit_trail_valid_o = line0.trail_valid && !check_taken && !line_short &&
       (check_end == sq_hw_t'(Halfwords - 1));
   assign hit_trail_half_o = line0.trail_half;
+  assign hit_skip_o = stub_hit;
 
   // Last hit. Its S2 result comes at most one cycle after it leaves F1, and an override of it keeps
   // the block when the end checked against S2's prediction is not past the end it was served with.

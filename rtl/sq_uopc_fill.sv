@@ -4,7 +4,9 @@
 // recognised by the offset of its first micro-op. A row goes into the fill buffer when the buffer
 // is free or written in the same cycle, else the block's fill is dropped. Records and the buffer
 // are cancelled by fence.i and by an eviction of the cache line their bytes came from, or of any
-// way of the previous line's set when the block starts with an edge instruction from there.
+// way of the previous line's set when the block starts with an edge instruction from there. A stub
+// block, which holds only the first half of an edge instruction, takes that instruction from the
+// first row of the next block and moves it to its own last halfword.
 module sq_uopc_fill
   import sq_pkg::*;
 #(
@@ -31,6 +33,7 @@ module sq_uopc_fill
     input logic                           blk_trail_valid_i,
     input logic           [         15:0] blk_trail_half_i,
     input logic                           blk_has_second_i,
+    input logic                           blk_stub_i,
 
     // Rows leaving F4
     input logic                      row_valid_i,
@@ -57,6 +60,7 @@ module sq_uopc_fill
     output sq_hw_t buf_end_o,
     output logic buf_trail_valid_o,
     output logic [15:0] buf_trail_half_o,
+    output logic buf_stub_o,
     output logic [DecodeWidth-1:0] buf_lanes_o,
     output logic [DecodeWidth-1:0][UopBits-1:0] buf_uop_o,
     input logic buf_written_i
@@ -66,6 +70,7 @@ module sq_uopc_fill
   localparam int unsigned LineOffsetBits = $clog2(Cfg.IcacheLineBytes);
   localparam int unsigned Records = 2;
   localparam int unsigned PlaceBits = LineOffsetBits + IcSetBits - PacketBits;
+  localparam int unsigned Halfwords = Cfg.FetchBytes / 2;
 
   typedef struct packed {
     sq_ftq_idx_t idx;
@@ -78,20 +83,25 @@ module sq_uopc_fill
     logic trail_valid;
     logic [15:0] trail_half;
     logic has_second;
+    logic stub;
   } record_t;
 
-  // An eviction takes the bytes of a block's line, and those of the line before it when the block
-  // starts with an edge instruction from there
-  function automatic logic evicts(input logic evict_valid, input logic [IcSetBits-1:0] evict_set,
-                                  input logic [IcWayBits-1:0] evict_way,
-                                  input logic [PlaceBits-1:0] place,
-                                  input logic [IcWayBits-1:0] way, input logic pend);
+  // An eviction takes the bytes of a block's line, those of the line before it when the block
+  // starts with an edge instruction from there, and those of the line after it when a stub ends
+  // its line
+  function automatic logic evicts(
+      input logic evict_valid, input logic [IcSetBits-1:0] evict_set,
+      input logic [IcWayBits-1:0] evict_way, input logic [PlaceBits-1:0] place,
+      input logic [IcWayBits-1:0] way, input logic pend, input logic stub);
     logic [IcSetBits-1:0] line_set;
     logic edge_before;
+    logic stub_after;
     line_set = place[PlaceBits-1-:IcSetBits];
     edge_before = pend && (place[LineOffsetBits-PacketBits-1:0] == '0);
+    stub_after = stub && (place[LineOffsetBits-PacketBits-1:0] == '1);
     return evict_valid && (({evict_set, evict_way} == {line_set, way}) ||
-                           (edge_before && (evict_set + 1'b1 == line_set)));
+                           (edge_before && (evict_set + 1'b1 == line_set)) ||
+                           (stub_after && (evict_set == line_set + 1'b1)));
   endfunction
 
   // Records
@@ -109,7 +119,8 @@ module sq_uopc_fill
         evict_way_i,
         rec_q[r].pc[PacketBits+:PlaceBits],
         rec_q[r].way,
-        rec_q[r].pend
+        rec_q[r].pend,
+        rec_q[r].stub
       ) && !sq_squashes_block(
         redirect_i, rec_q[r].idx, ftq_head_i, Cfg.FtqEntries
       ) && !(redirect_i.valid && redirect_i.src == SqSrcBackend &&
@@ -128,9 +139,25 @@ module sq_uopc_fill
   assign head = rec_q[0];
   assign head_live = rec_live[0];
   assign first_offset = head.pend ? sq_offset_t'(-1) : sq_offset_t'(head.pc[PacketBits-1:1]);
-  assign row_match = row_valid_i && head_live && (row_uop_i[0].ftq_idx == head.idx);
+  assign row_match = row_valid_i && head_live && !head.stub && (row_uop_i[0].ftq_idx == head.idx);
   assign row_first = row_uop_i[0].offset == first_offset;
-  assign head_stale = row_valid_i && head_live && !row_match && (sq_ftq_age(
+
+  // The stub's instruction is the edge micro-op that starts the next block's first row. A control
+  // transfer is left out, because the predictors see it at offset 0 of the next block.
+  logic stub_match;
+  logic load_stub;
+  sq_uop_t stub_uop;
+
+  assign stub_match = row_valid_i && head_live && head.stub && (row_uop_i[0].ftq_idx == sq_ftq_next(
+      head.idx, Cfg.FtqEntries
+  )) && (row_uop_i[0].offset == sq_offset_t'(-1)) &&
+      !(row_uop_i[0].cls inside {SqUopBranch, SqUopJal, SqUopJalr});
+
+  always_comb begin
+    stub_uop = row_uop_i[0];
+    stub_uop.offset = sq_offset_t'(Halfwords - 1);
+  end
+  assign head_stale = row_valid_i && head_live && !row_match && !load_stub && (sq_ftq_age(
       head.idx, ftq_head_i, Cfg.FtqEntries
   ) < sq_ftq_age(
       row_uop_i[0].ftq_idx, ftq_head_i, Cfg.FtqEntries
@@ -147,9 +174,11 @@ module sq_uopc_fill
   assign buf_free = !buf_valid_q || buf_written_i;
   assign load_first = row_match && row_first && !first_done_q && buf_free;
   assign load_second = row_match && !row_first && first_done_q && buf_free;
+  assign load_stub = stub_match && buf_free;
 
   // A record leaves with its last row, with a row it cannot use, or when it goes stale
-  assign pop = head_stale || (row_match && (!head.has_second || first_done_q || !load_first));
+  assign pop = head_stale || load_stub ||
+      (row_match && (!head.has_second || first_done_q || !load_first));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -162,7 +191,11 @@ module sq_uopc_fill
       shifted = rec_q;
       if (pop) keep[0] = 1'b0;
 
-      // Compact, then append
+      // The next block's first row went to the stub, so its own record goes too
+      if (load_stub && rec_q[1].idx == row_uop_i[0].ftq_idx) keep[1] = 1'b0;
+
+      // Compact, then append. A stub has no rows of its own and stays until the next block's first
+      // row, so a third block can leave F2 meanwhile, and it is not installed.
       if (!keep[0]) begin
         keep[0] = keep[1];
         keep[1] = 1'b0;
@@ -181,9 +214,10 @@ module sq_uopc_fill
               end_offset: blk_end_i,
               trail_valid: blk_trail_valid_i,
               trail_half: blk_trail_half_i,
-              has_second: blk_has_second_i
+              has_second: blk_has_second_i,
+              stub: blk_stub_i
           };
-        end else begin
+        end else if (!keep[1]) begin
           keep[1] = 1'b1;
           shifted[1] = '{
               idx: blk_idx_i,
@@ -195,7 +229,8 @@ module sq_uopc_fill
               end_offset: blk_end_i,
               trail_valid: blk_trail_valid_i,
               trail_half: blk_trail_half_i,
-              has_second: blk_has_second_i
+              has_second: blk_has_second_i,
+              stub: blk_stub_i
           };
         end
       end
@@ -219,13 +254,14 @@ module sq_uopc_fill
       evict_way_i,
       buf_rec_q.pc[PacketBits+:PlaceBits],
       buf_rec_q.way,
-      buf_rec_q.pend
+      buf_rec_q.pend,
+      buf_rec_q.stub
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       buf_valid_q <= 1'b0;
-    end else if (load_first || load_second) begin
+    end else if (load_first || load_second || load_stub) begin
       buf_valid_q <= 1'b1;
     end else if (buf_written_i || buf_cancel) begin
       buf_valid_q <= 1'b0;
@@ -240,6 +276,12 @@ module sq_uopc_fill
       for (int lane = 0; lane < DecodeWidth; lane++) begin
         buf_uop_q[lane] <= UopBits'(row_uop_i[lane]);
       end
+    end else if (load_stub) begin
+      buf_second_q <= 1'b0;
+      buf_rec_q <= head;
+      buf_lanes_q <= DecodeWidth'(1);
+      buf_uop_q <= '0;
+      buf_uop_q[0] <= UopBits'(stub_uop);
     end
   end
 
@@ -254,12 +296,13 @@ module sq_uopc_fill
   assign buf_end_o = buf_rec_q.end_offset;
   assign buf_trail_valid_o = buf_rec_q.trail_valid;
   assign buf_trail_half_o = buf_rec_q.trail_half;
+  assign buf_stub_o = buf_rec_q.stub;
   assign buf_lanes_o = buf_lanes_q;
   assign buf_uop_o = buf_uop_q;
 
   // Fields not needed here
   logic unused_buf_idx;
-  assign unused_buf_idx = ^buf_rec_q.idx;
+  assign unused_buf_idx = ^{buf_rec_q.idx, stub_uop.ftq_idx};
 
   // Assertions
   a_records_packed :
@@ -268,8 +311,13 @@ module sq_uopc_fill
 
   a_record_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      blk_valid_i |-> !(rec_live[0] && rec_live[1] && !pop))
-  else $error("sq_uopc_fill: a third block between F2 and the fill");
+      blk_valid_i && rec_live[0] && rec_live[1] && !pop |-> rec_q[0].stub || rec_q[1].stub)
+  else $error("sq_uopc_fill: a third block between F2 and the fill, with no stub");
+
+  a_stub_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      blk_valid_i && blk_stub_i |-> !blk_has_second_i)
+  else $error("sq_uopc_fill: a stub block with two lines");
 
   a_written_when_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) buf_written_i |-> buf_valid_o)

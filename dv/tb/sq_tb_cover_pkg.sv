@@ -14,6 +14,7 @@ package sq_tb_cover_pkg;
     CoverFillWaitFenceI,
     CoverFillWaitEvict,
     CoverEdgeAfterWrongPath,
+    CoverStubHit,
     CoverCases
   } sq_tb_cover_e;
 
@@ -39,6 +40,7 @@ package sq_tb_cover_pkg;
       CoverFillWaitFenceI: return "fill_wait_fence_i";
       CoverFillWaitEvict: return "fill_wait_evict";
       CoverEdgeAfterWrongPath: return "edge_after_wrong_path";
+      CoverStubHit: return "stub_hit";
       default: return "unknown";
     endcase
   endfunction

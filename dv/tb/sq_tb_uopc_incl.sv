@@ -3,7 +3,8 @@
 // and per set and way the line that such a build last found there. A hit is correct only while
 // one of its packet's recorded ways still holds the packet's physical line, no I-cache lookup
 // has missed that line since the build, and the same holds for the line before it when the
-// block starts with an edge micro-op.
+// block starts with an edge micro-op, and for the line after it when a stub line's micro-op ends
+// in the next packet.
 module sq_tb_uopc_incl
   import sq_pkg::*;
   import sq_tb_pkg::*;
@@ -38,6 +39,7 @@ module sq_tb_uopc_incl
   localparam int unsigned LineBits = $clog2(Cfg.IcacheLineBytes);
   localparam u64_t PacketMask = u64_t'(Cfg.FetchBytes - 1);
   localparam u64_t PageMask = u64_t'((1 << PageBits) - 1);
+  localparam int Halfwords = Cfg.FetchBytes / 2;
 
   typedef struct {
     bit [Cfg.IcacheWays-1:0] ways;
@@ -57,6 +59,7 @@ module sq_tb_uopc_incl
     sq_fetch_block_t lookup_block;
     sq_ppn_t lookup_ppn;
     logic edge_hit;
+    logic stub_hit;
     logic blk_valid;
     sq_vaddr_t blk_pc;
     sq_ppn_t blk_ppn;
@@ -134,6 +137,24 @@ module sq_tb_uopc_incl
                     ));
       end
     end
+
+    // A stub line's micro-op draws its second half from the next packet, in the same page
+    if (s.stub_hit) begin
+      sq_tb_cover_pkg::sq_tb_cover_hit(sq_tb_cover_pkg::CoverStubHit);
+      u64_t half_vaddr = (vaddr & ~PacketMask) + Cfg.FetchBytes;
+      u64_t half_paddr = (paddr & ~PacketMask) + Cfg.FetchBytes;
+      if ((half_vaddr & PageMask) == 0) begin
+        sq_tb_error($sformatf("micro-op cache hit at %h with a stub micro-op across a page", vaddr));
+      end else if (sq_tb_uopc_pkg::icache_missed_after(
+              set_of(half_vaddr), half_paddr, builds[packet].stamp
+          )) begin
+        sq_tb_error($sformatf(
+                    "micro-op cache hit at %h with a stub micro-op after an I-cache %s",
+                    vaddr,
+                    "lookup missed the line of its second half"
+                    ));
+      end
+    end
   endfunction
 
   function automatic void record_build(sample_t s);
@@ -147,7 +168,10 @@ module sq_tb_uopc_incl
     ways[key].line = paddr >> LineBits;
   endfunction
 
-  initial hits_checked = 0;
+  initial begin
+    hits_checked = 0;
+    sq_tb_cover_pkg::sq_tb_cover_watch(sq_tb_cover_pkg::CoverStubHit);
+  end
 
   final $display("SQ-TB: micro-op cache inclusion checked at %0d hits", hits_checked);
 
@@ -161,6 +185,8 @@ module sq_tb_uopc_incl
       sample.lookup_block <= lookup_block_i;
       sample.lookup_ppn <= lookup_ppn_i;
       sample.edge_hit <= hit_lanes_i[0] && (hit_uop_i[0].offset == -1);
+      sample.stub_hit <= hit_lanes_i[0] &&
+          (int'(hit_uop_i[0].offset) + int'(hit_uop_i[0].len_hw) > Halfwords);
       sample.blk_valid <= blk_valid_i;
       sample.blk_pc <= blk_pc_i;
       sample.blk_ppn <= blk_ppn_i;

@@ -32,6 +32,7 @@ module tb;
   sq_pd_redirect_t hit_redirect;
   logic hit_trail_valid;
   logic [15:0] hit_trail_half;
+  logic hit_skip;
   logic blk_valid;
   sq_ftq_idx_t blk_idx;
   sq_vaddr_t blk_pc;
@@ -91,6 +92,7 @@ module tb;
       .hit_redirect_o    (hit_redirect),
       .hit_trail_valid_o (hit_trail_valid),
       .hit_trail_half_o  (hit_trail_half),
+      .hit_skip_o        (hit_skip),
       .s2_pred_i         (lookup_block.pred),
       .s2_next_pc_i      (lookup_block.next_pc),
       .last_valid_o      (last_valid),
@@ -213,6 +215,68 @@ module tb;
     #1;
     checks++;
     if (fill_waiting !== 1'b0) fail($sformatf("fill of tag %0d still waits for the port", tag));
+  endtask
+
+  // A stub leaves F2 with only the first half of an edge instruction, then the next block leaves F2
+  // and its first row, led by the edge micro-op, leaves F4
+  task automatic fill_stub(input int tag, input sq_vaddr_t pc, input sq_ppn_t ppn, input int way,
+                           input sq_uop_class_e edge_class);
+    blk_valid = 1'b1;
+    blk_idx = sq_ftq_idx_t'(tag);
+    blk_pc = pc;
+    blk_ppn = ppn;
+    blk_way = IcWayBits'(way);
+    blk_pend = 1'b0;
+    blk_summary = no_cfi();
+    blk_end = sq_hw_t'(Halfwords - 1);
+    blk_trail_valid = 1'b1;
+    blk_trail_half = 16'h0613;
+    blk_count = '0;
+    @(posedge clk);
+    #1;
+    blk_idx = sq_ftq_idx_t'(tag + 1);
+    blk_pc = sq_vaddr_t'(pc + 2);
+    blk_pend = 1'b1;
+    blk_trail_valid = 1'b0;
+    blk_count = 5'd2;
+    @(posedge clk);
+    #1 blk_valid = 1'b0;
+    @(posedge clk);
+    #1 row_valid = 1'b1;
+    row_lanes = '0;
+    row_uop = '0;
+    for (int lane = 0; lane < 2; lane++) begin
+      row_lanes[lane] = 1'b1;
+      row_uop[lane] = make_uop(tag + 1, lane, -1);
+      row_uop[lane].ftq_idx = sq_ftq_idx_t'(tag + 1);
+    end
+    row_uop[0].len_hw = 3'd2;
+    row_uop[0].cls = edge_class;
+    @(posedge clk);
+    #1 row_valid = 1'b0;
+    repeat (4) @(posedge clk);
+    #1;
+  endtask
+
+  // A stub hit serves the edge micro-op of the next block's first row at the stub's last halfword
+  task automatic expect_stub_hit(input string what, input int tag);
+    checks++;
+    if (hit !== 1'b1) begin
+      fail($sformatf("%s: miss, expected a hit", what));
+      return;
+    end
+    if (hit_lanes != HitWidth'(1) || hit_uop[0].insn !== 32'((tag + 1) * 256) ||
+        int'(hit_uop[0].offset) != Halfwords - 1 || hit_uop[0].len_hw != 3'd2 ||
+        hit_uop[0].ftq_idx !== sq_ftq_idx_t'(tag))
+      fail($sformatf(
+           "%s: lanes %b, lane 0 insn %h offset %0d",
+           what,
+           hit_lanes,
+           hit_uop[0].insn,
+           int'(hit_uop[0].offset)
+           ));
+    if (hit_skip !== 1'b1 || hit_trail_valid !== 1'b0)
+      fail($sformatf("%s: skip %b, trailing half %b", what, hit_skip, hit_trail_valid));
   endtask
 
   // Read in one cycle, compare in the next
@@ -550,6 +614,28 @@ module tb;
     lookup(pc, PpnA, 1'b1, 10, Halfwords - 1, 1'b0, packet_pc(21, 0));
     expect_miss("first half read before an eviction");
 
+    // A stub at the last packet of a cache line takes the edge micro-op of the next block, and an
+    // eviction of any way of the next line's set removes it
+    pc = packet_pc(43, Halfwords - 1);
+    fill_stub(43, pc, PpnA, 1, SqUopAlu);
+    lookup(pc, PpnA, 1'b0, 43, Halfwords - 1, 1'b0, packet_pc(44, 0));
+    expect_stub_hit("stub", 43);
+    checks++;
+    if (dut.stub_q[pc[PacketBits+:$clog2(Cfg.UopCacheLines/4)]][dut.hit_way] !== 1'b1)
+      fail("stub line not marked");
+    evict_valid = 1'b1;
+    evict_set = IcSetBits'(pc[$clog2(Cfg.IcacheLineBytes)+:IcSetBits] + 1'b1);
+    evict_way = 2'd3;
+    @(posedge clk);
+    #1 evict_valid = 1'b0;
+    lookup(pc, PpnA, 1'b0, 43, Halfwords - 1, 1'b0, packet_pc(44, 0));
+    expect_miss("stub after an eviction in the next line's set");
+
+    // An edge branch is left out, so the stub stays without a line
+    fill_stub(43, pc, PpnA, 1, SqUopBranch);
+    lookup(pc, PpnA, 1'b0, 43, Halfwords - 1, 1'b0, packet_pc(44, 0));
+    expect_miss("stub whose edge instruction is a branch");
+
     // fence.i clears everything, and nothing fills until a back-end redirect
     fence_i = 1'b1;
     @(posedge clk);
@@ -592,7 +678,7 @@ module tb;
     enable = 1'b1;
 
     $display("tb_uopc %s: %0d checks, %0d errors", Small ? "small" : "large", checks, errors);
-    if (errors != 0 || checks < 55) $fatal(1, "tb_uopc FAILED");
+    if (errors != 0 || checks < 59) $fatal(1, "tb_uopc FAILED");
     $display("tb_uopc PASSED");
     $finish;
   end
