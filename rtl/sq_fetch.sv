@@ -50,6 +50,7 @@ module sq_fetch
     input  logic                           pend_valid_i,
     input  logic            [BaseBits-1:0] pend_base_i,
     input  sq_ftq_idx_t                    pend_next_idx_i,
+    input  logic                           pend_skip_i,
     input  logic                           f2_busy_i,
     input  logic                           older_busy_i,
     input  logic                           hit_ready_i,
@@ -60,6 +61,7 @@ module sq_fetch
     output sq_pd_redirect_t                hit_redirect_o,
     output logic                           hit_trail_valid_o,
     output logic            [        15:0] hit_trail_half_o,
+    output logic                           hit_skip_o,
     input  sq_pred_t                       s2_pred_i,
     input  sq_vaddr_t                      s2_next_pc_i,
     output logic                           last_valid_o,
@@ -147,6 +149,8 @@ module sq_fetch
   logic f1_valid_q;
   f1_state_e f1_state_q;
   sq_fetch_block_t f1_block_q;
+  sq_fetch_block_t f1_block;
+  logic f1_skip;
   sq_ppn_t f1_ppn_q;
   sq_page_size_e f1_size_q;
   sq_exc_e f1_exc_q;
@@ -337,9 +341,21 @@ module sq_fetch
   // The offer does not wait for the kill: pre-decode's redirect is built from this handshake and
   // feeds the redirect arbiter, so gating it here would close a loop. F2 drops a killed block.
   assign f2_valid_o = f1_offer;
-  assign f2_block_o = f1_block_q;
+  assign f2_block_o = f1_block;
   assign f2_exc_o = f1_state_q == F1Fault ? f1_exc_q : SqExcNone;
   assign fault_leaves = f2_valid_o && !f1_kill && f2_ready_i && f1_state_q == F1Fault;
+
+  // The block after a stub hit starts behind the second half of the edge instruction that the hit
+  // served. Only the start changes, so the arrays read for its packet stay the same.
+  assign f1_skip = pend_valid_i && pend_skip_i &&
+      (f1_block_q.start_pc[VaddrBits-1:VaddrBits-BaseBits] == pend_base_i) &&
+      (f1_block_q.start_pc[VaddrBits-BaseBits-1:0] == '0) &&
+      (f1_block_q.ftq_idx == pend_next_idx_i);
+
+  always_comb begin
+    f1_block = f1_block_q;
+    if (f1_skip) f1_block.start_pc[1] = 1'b1;
+  end
 
   // Array read: the new block, or the block that stays in F1
   logic f1_reads;
@@ -368,7 +384,7 @@ module sq_fetch
       .enable_i          (uopc_enable_i),
       .rd_req_i          (uopc_rd),
       .rd_pc_i           (rd_pc),
-      .lookup_block_i    (f1_block_q),
+      .lookup_block_i    (f1_block),
       .lookup_ppn_i      (f1_ppn_q),
       .pend_valid_i      (pend_valid_i),
       .pend_base_i       (pend_base_i),
@@ -383,6 +399,7 @@ module sq_fetch
       .hit_redirect_o    (hit_redirect_o),
       .hit_trail_valid_o (hit_trail_valid_o),
       .hit_trail_half_o  (hit_trail_half_o),
+      .hit_skip_o        (hit_skip_o),
       .s2_pred_i         (s2_pred_i),
       .s2_next_pc_i      (s2_next_pc_i),
       .last_valid_o      (last_valid_o),

@@ -160,6 +160,8 @@ module sq_ifu
   sq_pd_redirect_t hit_redirect;
   logic hit_trail_valid;
   logic [15:0] hit_trail_half;
+  logic hit_skip;
+  logic pend_skip;
   logic hit_ready;
   logic [HitWidth-1:0] hit_row_valid;
   logic pend_valid;
@@ -301,6 +303,7 @@ module sq_ifu
       .pend_valid_i          (pend_valid),
       .pend_base_i           (pend_base),
       .pend_next_idx_i       (pend_next_idx),
+      .pend_skip_i           (pend_skip),
       .f2_busy_i             (pd_valid),
       .older_busy_i          (inst_valid[0] || dec_valid[0]),
       .hit_ready_i           (hit_ready),
@@ -311,6 +314,7 @@ module sq_ifu
       .hit_redirect_o        (hit_redirect),
       .hit_trail_valid_o     (hit_trail_valid),
       .hit_trail_half_o      (hit_trail_half),
+      .hit_skip_o            (hit_skip),
       .s2_pred_i             (s2_pred),
       .s2_next_pc_i          (redirect_arb.target),
       .last_valid_o          (last_valid),
@@ -422,11 +426,13 @@ module sq_ifu
       .pend_valid_o      (pend_valid),
       .pend_base_o       (pend_base),
       .pend_next_idx_o   (pend_next_idx),
+      .pend_skip_o       (pend_skip),
       .pend_set_i        (hit_valid && !hit_killed),
       .pend_set_idx_i    (f2_block.ftq_idx),
       .pend_set_base_i   (f2_block.start_pc[VaddrBits-1:PacketBits] + 1'b1),
-      .pend_set_valid_i  (hit_trail_valid),
+      .pend_set_valid_i  (hit_trail_valid || hit_skip),
       .pend_set_half_i   (hit_trail_half),
+      .pend_set_skip_i   (hit_skip),
       .pend_clear_i      (uopc_keep && last_cut),
       .inst_valid_o      (inst_valid),
       .inst_o            (inst),
@@ -509,7 +515,7 @@ module sq_ifu
       .s2_idx_i     (s2_idx),
       .probe_idx_i  (last_idx),
       .probe_held_o (last_held),
-      .trim_valid_i (uopc_keep),
+      .trim_valid_i (uopc_keep && last_cut),
       .trim_end_i   (last_redirect.end_offset),
       .out_valid_o  (uop_valid_o),
       .out_uop_o    (uop_o),
@@ -522,7 +528,8 @@ module sq_ifu
   // micro-ops: the queue cuts them at the end checked against the final prediction, or, when that
   // end lies past the served end, the rest of the block is fetched from the halfword after it. A
   // rest that a partial hit left waiting is cancelled or replaced. Every other override fetches
-  // its block again.
+  // its block again. The queue cuts only when the checked end moved, because the instruction of a
+  // stub line ends one halfword past its served end.
   assign uopc_keep = redirect_arb.valid && (redirect_arb.src == SqSrcOverride) && last_valid &&
       last_held && (last_idx == redirect_arb.ftq_idx);
   assign uopc_rest = uopc_keep && !last_fits;

@@ -43,7 +43,9 @@ module sq_pd_align
     input  logic        [BaseBits-1:0] pend_set_base_i,
     input  logic                       pend_set_valid_i,
     input  logic        [        15:0] pend_set_half_i,
+    input  logic                       pend_set_skip_i,
     input  logic                       pend_clear_i,
+    output logic                       pend_skip_o,
 
     // Instructions to the decoder
     output logic     [DecodeWidth-1:0] inst_valid_o,
@@ -93,7 +95,9 @@ module sq_pd_align
       .pend_set_base_i   (pend_set_base_i),
       .pend_set_valid_i  (pend_set_valid_i),
       .pend_set_half_i   (pend_set_half_i),
-      .pend_clear_i      (pend_clear_i)
+      .pend_set_skip_i   (pend_set_skip_i),
+      .pend_clear_i      (pend_clear_i),
+      .pend_skip_o       (pend_skip_o)
   );
 
   sq_align #(

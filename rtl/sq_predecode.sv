@@ -54,7 +54,9 @@ module sq_predecode
     input logic [VaddrBits-$clog2(Cfg.FetchBytes)-1:0] pend_set_base_i,
     input logic pend_set_valid_i,
     input logic [15:0] pend_set_half_i,
-    input logic pend_clear_i
+    input logic pend_set_skip_i,
+    input logic pend_clear_i,
+    output logic pend_skip_o
 );
 
   localparam int unsigned Halfwords = Cfg.FetchBytes / 2;
@@ -144,6 +146,8 @@ module sq_predecode
   sq_ftq_idx_t pend_owner_d;
   sq_ftq_idx_t pend_next_idx_q;
   sq_ftq_idx_t pend_next_idx_d;
+  logic pend_skip_q;
+  logic pend_skip_d;
 
   // Block address
   logic [BaseBits-1:0] base;
@@ -544,8 +548,11 @@ module sq_predecode
   // An override names a block that has not left F2, so one younger than the owner keeps the half:
   // that block is fetched again from the same start. A micro-op cache hit sets the half from F1
   // before its S2 result, so we keep the state it replaced and restore it when S2 overrides that
-  // block, which is then fetched again from its start.
+  // block, which is then fetched again from its start. After a hit of a stub line, which served the
+  // edge instruction itself, the half is marked to be skipped: fetch starts the next block behind
+  // it, so this stage never takes such a half.
   logic saved_valid_q;
+  logic saved_skip_q;
   half_t saved_half_q;
   logic [BaseBits-1:0] saved_base_q;
   sq_ftq_idx_t saved_owner_q;
@@ -562,9 +569,11 @@ module sq_predecode
     pend_base_d = pend_base_q;
     pend_owner_d = pend_owner_q;
     pend_next_idx_d = pend_next_idx_q;
+    pend_skip_d = pend_skip_q;
     by_hit_d = by_hit_q;
     if (blk_valid_o) begin
       by_hit_d = 1'b0;
+      pend_skip_d = 1'b0;
       pend_valid_d = trail_valid;
       pend_half_d = half[LastPos];
       pend_base_d = next_base;
@@ -572,6 +581,7 @@ module sq_predecode
       pend_next_idx_d = sq_ftq_next(f2_block_i.ftq_idx, Cfg.FtqEntries);
     end else if (pend_set_i) begin
       by_hit_d = 1'b1;
+      pend_skip_d = pend_set_skip_i;
       pend_valid_d = pend_set_valid_i;
       pend_half_d = pend_set_half_i;
       pend_base_d = pend_set_base_i;
@@ -589,6 +599,7 @@ module sq_predecode
         SqSrcOverride: begin
           if (restore) begin
             by_hit_d = 1'b0;
+            pend_skip_d = saved_skip_q;
             pend_valid_d = saved_valid_q;
             pend_half_d = saved_half_q;
             pend_base_d = saved_base_q;
@@ -611,9 +622,13 @@ module sq_predecode
     if (!rst_ni) begin
       by_hit_q <= 1'b0;
       saved_valid_q <= 1'b0;
+      saved_skip_q <= 1'b0;
     end else begin
       by_hit_q <= by_hit_d;
-      if (pend_set_i) saved_valid_q <= pend_valid_q;
+      if (pend_set_i) begin
+        saved_valid_q <= pend_valid_q;
+        saved_skip_q  <= pend_skip_q;
+      end
     end
   end
 
@@ -626,8 +641,13 @@ module sq_predecode
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) pend_valid_q <= 1'b0;
-    else pend_valid_q <= pend_valid_d;
+    if (!rst_ni) begin
+      pend_valid_q <= 1'b0;
+      pend_skip_q  <= 1'b0;
+    end else begin
+      pend_valid_q <= pend_valid_d;
+      pend_skip_q  <= pend_skip_d;
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -640,6 +660,7 @@ module sq_predecode
   assign pend_valid_o = pend_valid_q;
   assign pend_base_o = pend_base_q;
   assign pend_next_idx_o = pend_next_idx_q;
+  assign pend_skip_o = pend_skip_q;
 
   // Assertions
   a_pend_first_half :
@@ -683,6 +704,10 @@ module sq_predecode
       f2_exc_i
   ))
   else $error("sq_predecode: F2 block changed while it waited");
+
+  a_skipped_half_unused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) f2_valid_i && use_pend |-> !pend_skip_q)
+  else $error("sq_predecode: a block takes a pending half that a stub hit already served");
 
   a_pend_set_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pend_set_i |-> !f2_valid_i)

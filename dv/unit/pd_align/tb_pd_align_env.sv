@@ -68,7 +68,9 @@ module tb_pd_align_env
       .pend_set_base_i   ('0),
       .pend_set_valid_i  (1'b0),
       .pend_set_half_i   ('0),
+      .pend_set_skip_i   (1'b0),
       .pend_clear_i      (1'b0),
+      .pend_skip_o       (),
       .inst_valid_o      (inst_valid),
       .inst_o            (inst),
       .inst_ready_i      (inst_ready)
