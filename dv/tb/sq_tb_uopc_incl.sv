@@ -140,9 +140,9 @@ module sq_tb_uopc_incl
 
     // A stub line's micro-op draws its second half from the next packet, in the same page
     if (s.stub_hit) begin
-      sq_tb_cover_pkg::sq_tb_cover_hit(sq_tb_cover_pkg::CoverStubHit);
       u64_t half_vaddr = (vaddr & ~PacketMask) + Cfg.FetchBytes;
       u64_t half_paddr = (paddr & ~PacketMask) + Cfg.FetchBytes;
+      sq_tb_cover_pkg::sq_tb_cover_hit(sq_tb_cover_pkg::CoverStubHit);
       if ((half_vaddr & PageMask) == 0) begin
         sq_tb_error($sformatf("micro-op cache hit at %h with a stub micro-op across a page", vaddr));
       end else if (sq_tb_uopc_pkg::icache_missed_after(
