@@ -30,17 +30,81 @@ module sq_tb_backend
     output logic sfence_vma_o,
     output sq_priv_e priv_o,
     output sq_satp_mode_e satp_mode_o,
-    output sq_asid_t asid_o
+    output sq_asid_t asid_o,
+
+    input logic tlb_req_valid_i,
+    input logic tlb_req_ready_i,
+    input sq_tlb_req_t tlb_req_i,
+    input logic tlb_rsp_valid_i,
+    input logic axi_ar_valid_i,
+    input logic axi_ar_ready_i,
+    input sq_axi_ar_t axi_ar_i,
+    input logic axi_r_valid_i,
+    input logic axi_r_ready_i,
+    input logic [AxiIdBits-1:0] axi_r_id_i,
+    input logic axi_r_last_i
 );
 
   localparam int unsigned Indices = 1 << FtqIdxBits;
   localparam u64_t PacketMask = u64_t'(FetchBytes - 1);
   localparam int WrongPathBlocks = 8;
+  localparam int unsigned LineShift = 6;
+  localparam int unsigned AxiIds = 1 << AxiIdBits;
 
+  // The specification's redirect penalty limits
+  localparam int UopcPenaltyLimit = 4;
+  localparam int IcachePenaltyLimit = 8;
+
+  // First edge at which the micro-op was offered, which differs from its transfer edge when the
+  // back end was not ready
   typedef struct {
     sq_uop_t uop;
     longint unsigned cycle;
+    longint unsigned offered;
   } arrival_t;
+
+  // Path of a back-end redirect target
+  typedef enum int {
+    TargetUopc,
+    TargetIcache,
+    TargetOther
+  } target_class_e;
+
+  typedef struct {
+    longint unsigned cycle;
+    sq_redir_kind_e kind;
+    int idx;
+    u64_t target;
+    target_class_e cls;
+    string cause;
+    int cycles;
+  } penalty_t;
+
+  // Why a cycle of the delivery window carried fewer correct micro-ops than the decode width
+  typedef enum int {
+    ShortNotReady,
+    ShortWrongPath,
+    ShortBackendRedirect,
+    ShortPredecodeRedirect,
+    ShortUopcMiss,
+    ShortQueueEmpty,
+    ShortBlockEnd,
+    ShortCauses
+  } short_cause_e;
+
+  typedef struct {
+    longint unsigned cycle;
+    bit ready;
+    int offered;
+    bit dropping;
+    bit recovering;
+    bit predecode;
+  } edge_note_t;
+
+  typedef struct {
+    longint unsigned cycle;
+    bit hit;
+  } block_arrival_t;
 
   // Checked correct-path micro-op of a block not yet committed
   typedef struct {
@@ -124,18 +188,36 @@ module sq_tb_backend
   longint unsigned fences;
   longint unsigned sfences;
   longint unsigned fused;
-  int penalties[$];
   int penalties_uopc[$];
   int penalties_icache[$];
-  longint unsigned penalties_refill;
+  int penalties_other[$];
+  penalty_t penalties_over[$];
   bit penalty_armed;
-  bit penalty_clean;
   bit wrong_path_bases[u64_t];
   longint unsigned penalty_start;
   time penalty_since;
+  sq_redir_kind_e penalty_kind;
   longint unsigned delivery_start;
   longint unsigned delivery_count;
   bit delivery_started;
+
+  // Offer on the port not yet taken
+  bit offer_waiting;
+  longint unsigned offer_cycle;
+
+  // Translations and refills seen at the ports, by page and by physical line
+  bit tlb_open;
+  sq_vpn_t tlb_open_vpn;
+  longint unsigned tlb_done[sq_vpn_t];
+  u64_t refill_lines[AxiIds][$];
+  int refills_open[u64_t];
+  longint unsigned refill_done[u64_t];
+
+  // Delivery window
+  edge_note_t edge_notes[$];
+  longint unsigned delivered_at[longint unsigned];
+  block_arrival_t block_arrivals[$];
+  longint unsigned predecode_seen;
   longint unsigned reset_cycle;
   longint unsigned insns_at_reset;
   longint unsigned youngest_arrival;
@@ -200,6 +282,15 @@ module sq_tb_backend
     wrong_path_bases.delete();
     delivery_started = 0;
     delivery_count = 0;
+    offer_waiting = 0;
+    tlb_open = 0;
+    tlb_done.delete();
+    foreach (refill_lines[i]) refill_lines[i].delete();
+    refills_open.delete();
+    refill_done.delete();
+    edge_notes.delete();
+    delivered_at.delete();
+    block_arrivals.delete();
     hit_waits.delete();
     quiet_since = sq_tb_uopc_pkg::now();
     uop_transfers = 0;
@@ -357,12 +448,10 @@ module sq_tb_backend
     if (redirect.kind == SqRedirMispredict && scheduled_return) begin
       sq_tb_cover_pkg::sq_tb_cover_return_mispredict();
     end
-    if (redirect.kind == SqRedirMispredict) begin
-      penalty_armed = 1;
-      penalty_clean = 1;
-      penalty_start = cycle;
-      penalty_since = sq_tb_uopc_pkg::now();
-    end
+    penalty_armed = 1;
+    penalty_start = cycle;
+    penalty_since = sq_tb_uopc_pkg::now();
+    penalty_kind  = redirect.kind;
     note_wrong_path(k);
   endfunction
 
@@ -468,10 +557,165 @@ module sq_tb_backend
     end
   endfunction
 
+  // A refill of the physical line in flight after the redirect edge, or ended at or after it
+  function automatic bit refilled_since(u64_t vaddr);
+    u64_t line = pagemap.to_physical(vaddr) >> LineShift;
+    if (refills_open.exists(line) && refills_open[line] > 0) return 1'b1;
+    return refill_done.exists(line) && refill_done[line] >= penalty_start;
+  endfunction
+
+  function automatic bit translated_since(u64_t vaddr);
+    sq_vpn_t vpn = sq_vpn_t'(vaddr >> PageBits);
+    if (tlb_open && tlb_open_vpn == vpn) return 1'b1;
+    return tlb_done.exists(vpn) && tlb_done[vpn] >= penalty_start;
+  endfunction
+
+  // A row's knob may tighten a limit, never loosen it
+  function automatic int penalty_limit(target_class_e cls);
+    int unsigned bound;
+    case (cls)
+      TargetUopc: begin
+        if ($value$plusargs("uopc_penalty_max=%d", bound) && int'(bound) < UopcPenaltyLimit)
+          return int'(bound);
+        return UopcPenaltyLimit;
+      end
+      TargetIcache: begin
+        if ($value$plusargs("icache_penalty_max=%d", bound) && int'(bound) < IcachePenaltyLimit)
+          return int'(bound);
+        return IcachePenaltyLimit;
+      end
+      default: return -1;
+    endcase
+  endfunction
+
+  function automatic int uopc_penalty_limit();
+    return penalty_limit(TargetUopc);
+  endfunction
+
+  function automatic int icache_penalty_limit();
+    return penalty_limit(TargetIcache);
+  endfunction
+
+  function automatic string target_class_name(target_class_e cls);
+    case (cls)
+      TargetUopc: return "micro-op cache hit";
+      TargetIcache: return "instruction-cache hit";
+      default: return "other";
+    endcase
+  endfunction
+
+  // First correct micro-op after a back-end redirect. The target goes by its own path: its
+  // translation or a refill of its lines seen at the ports since the redirect puts it in the
+  // third class, which has no limit, and so does a fetch fault.
+  function automatic void measure_penalty(int idx, u64_t pc, int len_hw, longint unsigned offered,
+                                          bit fault);
+    penalty_t sample;
+    u64_t last_byte = pc + u64_t'(2 * len_hw - 1);
+    int limit;
+    if (!penalty_armed) return;
+    penalty_armed = 0;
+    sample.cycle = penalty_start;
+    sample.kind = penalty_kind;
+    sample.idx = idx;
+    sample.target = pc;
+    sample.cycles = int'(offered - penalty_start);
+    sample.cls = TargetOther;
+    sample.cause = "";
+    if (fault) sample.cause = "fetch fault";
+    else if (translated_since(pc) || translated_since(last_byte)) sample.cause = "ITLB miss";
+    else if (sq_tb_uopc_pkg::first_lookup_hit(idx, pc_start[idx], penalty_since))
+      sample.cls = TargetUopc;
+    else if (refilled_since(pc) || refilled_since(last_byte) ||
+             sq_tb_uopc_pkg::icache_missed_since(pc, penalty_since) ||
+             sq_tb_uopc_pkg::icache_missed_since(last_byte, penalty_since))
+      sample.cause = "instruction-cache miss";
+    else sample.cls = TargetIcache;
+
+    case (sample.cls)
+      TargetUopc: penalties_uopc.push_back(sample.cycles);
+      TargetIcache: penalties_icache.push_back(sample.cycles);
+      default: penalties_other.push_back(sample.cycles);
+    endcase
+    limit = penalty_limit(sample.cls);
+    if (limit >= 0 && sample.cycles > limit) penalties_over.push_back(sample);
+    if (knobs.verbose != 0) begin
+      $display("SQ-TB cycle %0d: redirect penalty %0d cycles, %s %s", cycle, sample.cycles,
+               target_class_name(sample.cls), sample.cause);
+    end
+  endfunction
+
+  function automatic string describe_penalty(penalty_t sample);
+    return $sformatf(
+        "redirect at cycle %0d (%s) to FTQ %0d target %h, %s: %0d cycles, limit %0d",
+        sample.cycle,
+        sample.kind.name(),
+        sample.idx,
+        sample.target,
+        target_class_name(sample.cls),
+        sample.cycles,
+        penalty_limit(sample.cls)
+    );
+  endfunction
+
+  function automatic string short_cause_name(int cause);
+    case (short_cause_e'(cause))
+      ShortNotReady: return "back end not ready";
+      ShortWrongPath: return "wrong path";
+      ShortBackendRedirect: return "back-end redirect recovery";
+      ShortPredecodeRedirect: return "pre-decode redirect recovery";
+      ShortUopcMiss: return "queue empty, next block missed the micro-op cache";
+      ShortQueueEmpty: return "queue empty, next block hit the micro-op cache";
+      ShortBlockEnd: return "block shorter than decode width";
+      default: return "unknown";
+    endcase
+  endfunction
+
+  // Micro-ops per cycle over the delivery window, and the cause of every short cycle. An empty
+  // cycle goes by the block that ends the gap, unless a redirect explains it.
+  function automatic void delivery_profile(output longint unsigned histogram[],
+                                           output longint unsigned causes[]);
+    longint unsigned window_end = delivery_start + knobs.delivery_cycles;
+    bit predecode_pending = 0;
+    int next_block = 0;
+    histogram = new[DecodeWidth + 1];
+    causes = new[ShortCauses];
+    foreach (histogram[i]) histogram[i] = 0;
+    foreach (causes[i]) causes[i] = 0;
+    foreach (edge_notes[i]) begin
+      automatic edge_note_t note = edge_notes[i];
+      automatic int delivered;
+      automatic short_cause_e cause;
+      if (note.cycle < delivery_start || note.cycle >= window_end) continue;
+      delivered = delivered_at.exists(note.cycle) ? int'(delivered_at[note.cycle]) : 0;
+      if (note.predecode) predecode_pending = 1;
+      histogram[delivered]++;
+      if (delivered < int'(DecodeWidth)) begin
+        if (!note.ready) cause = ShortNotReady;
+        else if (note.dropping || (delivered > 0 && note.offered > delivered))
+          cause = ShortWrongPath;
+        else if (delivered > 0) cause = ShortBlockEnd;
+        else if (note.recovering) cause = ShortBackendRedirect;
+        else if (predecode_pending) cause = ShortPredecodeRedirect;
+        else begin
+          while (next_block < block_arrivals.size() &&
+                 block_arrivals[next_block].cycle <= note.cycle)
+            next_block++;
+          if (next_block < block_arrivals.size() && !block_arrivals[next_block].hit)
+            cause = ShortUopcMiss;
+          else cause = ShortQueueEmpty;
+        end
+        causes[cause]++;
+      end
+      if (delivered > 0) predecode_pending = 0;
+    end
+  endfunction
+
   function automatic void accept_record(sq_uop_t uop, u64_t pc, int trace_index, int count,
-                                        bit stub, longint unsigned arrival_cycle);
+                                        bit stub, longint unsigned arrival_cycle,
+                                        longint unsigned offered_cycle);
     record_t record;
     time hit_stamp;
+    bit new_block = records.size() == 0 || records[$].idx != int'(uop.ftq_idx);
     if (knobs.verbose != 0)
       $display("SQ-TB cycle %0d: checked %h %s", arrival_cycle, pc, describe(uop));
 
@@ -497,22 +741,19 @@ module sq_tb_backend
     last_offset = record.offset;
     progress_cycle = cycle;
     uops_checked++;
-    if (penalty_armed) begin
-      if (penalty_clean) begin
-        int penalty = int'(arrival_cycle - penalty_start);
-        penalties.push_back(penalty);
-
-        // Where the target block came from, by its first micro-op cache lookup and its I-cache line
-        if (sq_tb_uopc_pkg::first_lookup_hit(record.idx, pc_start[record.idx], penalty_since))
-          penalties_uopc.push_back(penalty);
-        else if (sq_tb_uopc_pkg::icache_missed_since(pc_start[record.idx], penalty_since))
-          penalties_refill++;
-        else penalties_icache.push_back(penalty);
-      end
-      penalty_armed = 0;
-    end
-    if (delivery_started && arrival_cycle < delivery_start + knobs.delivery_cycles)
+    measure_penalty(record.idx, pc, record.len_hw, offered_cycle, 1'b0);
+    if (delivery_started && arrival_cycle < delivery_start + knobs.delivery_cycles) begin
       delivery_count++;
+      if (delivered_at.exists(arrival_cycle)) delivered_at[arrival_cycle]++;
+      else delivered_at[arrival_cycle] = 1;
+      if (new_block) begin
+        block_arrival_t block;
+        time stamp;
+        block.cycle = arrival_cycle;
+        block.hit = sq_tb_uopc_pkg::last_lookup(uop.ftq_idx, pc_start[uop.ftq_idx], stamp);
+        block_arrivals.push_back(block);
+      end
+    end
 
     // The correct path's first micro-op in such a packet is its edge instruction
     if (wrong_path_bases.exists(pc_start[record.idx])) begin
@@ -569,7 +810,7 @@ module sq_tb_backend
     // Trap handler stub
     if (expect_stub) begin
       if (pc == StubPc && uop.cls == SqUopSystem && uop.insn == MretInsn) begin
-        accept_record(uop, pc, -1, 0, 1, arrival.cycle);
+        accept_record(uop, pc, -1, 0, 1, arrival.cycle, arrival.offered);
         expect_stub = 0;
         decide(SqRedirRestart, idx, int'(uop.offset), 1'b1, resume_pc, rng.range(
                0, knobs.mispredict_delay));
@@ -623,6 +864,7 @@ module sq_tb_backend
       end
       faults_handled++;
       progress_cycle = cycle;
+      measure_penalty(idx, pc, int'(uop.len_hw), arrival.offered, 1'b1);
       pagemap.repair(pc + u64_t'(expected_imm));
       expect_stub = 1;
       resume_pc   = pc;
@@ -671,7 +913,7 @@ module sq_tb_backend
     if (!executable(pc, int'(uop.len_hw))) begin
       sq_tb_error($sformatf("micro-op at %h delivered from a page without execute permission", pc));
     end
-    accept_record(uop, pc, expect_index, count, 0, arrival.cycle);
+    accept_record(uop, pc, expect_index, count, 0, arrival.cycle, arrival.offered);
     expect_index += count;
     insns_checked += count;
     if (knobs.delivery_after != 0 && !delivery_started && expect_index >= knobs.delivery_after)
@@ -744,7 +986,7 @@ module sq_tb_backend
     fences = 0;
     sfences = 0;
     fused = 0;
-    penalties_refill = 0;
+    predecode_seen = 0;
     uops_dropped = 0;
     insns_checked = 0;
     uops_checked = 0;
@@ -771,7 +1013,6 @@ module sq_tb_backend
     end else begin
       cycle++;
 
-      if (penalty_armed && !uop_ready_o) penalty_clean = 0;
       clock_period = sq_tb_uopc_pkg::now() - edge_time;
       edge_time = sq_tb_uopc_pkg::now();
       if (!uop_ready_o) quiet_since = edge_time;
@@ -802,6 +1043,50 @@ module sq_tb_backend
       offered_valid_q <= uop_valid_i;
       offered_q <= uop_i;
 
+      // Ports that tell a redirect target's path
+      if (tlb_rsp_valid_i && tlb_open) begin
+        tlb_done[tlb_open_vpn] = cycle;
+        tlb_open = 0;
+      end
+      if (tlb_req_valid_i && tlb_req_ready_i) begin
+        tlb_open = 1;
+        tlb_open_vpn = tlb_req_i.vpn;
+      end
+      if (axi_ar_valid_i && axi_ar_ready_i) begin
+        automatic u64_t line = u64_t'(axi_ar_i.addr) >> LineShift;
+        refill_lines[axi_ar_i.id].push_back(line);
+        if (refills_open.exists(line)) refills_open[line]++;
+        else refills_open[line] = 1;
+      end
+      if (axi_r_valid_i && axi_r_ready_i && axi_r_last_i && refill_lines[axi_r_id_i].size() > 0)
+      begin
+        automatic u64_t line = refill_lines[axi_r_id_i].pop_front();
+        refills_open[line]--;
+        refill_done[line] = cycle;
+      end
+
+      // Delivery window notes, taken before this edge's transfers and redirect are handled
+      if (knobs.delivery_after != 0 &&
+          (!delivery_started || cycle < delivery_start + knobs.delivery_cycles)) begin
+        edge_note_t note;
+        note.cycle = cycle;
+        note.ready = uop_ready_o;
+        note.offered = $countones(uop_valid_i);
+        note.dropping = window;
+        note.recovering = penalty_armed;
+        note.predecode = sq_tb_cover_pkg::predecode_redirects != predecode_seen;
+        edge_notes.push_back(note);
+        while (!delivery_started && edge_notes.size() > 64) void'(edge_notes.pop_front());
+      end
+      predecode_seen = sq_tb_cover_pkg::predecode_redirects;
+
+      // An offer that waits for the back end keeps its first edge
+      if (!(|uop_valid_i)) offer_waiting = 0;
+      else if (!offer_waiting) begin
+        offer_waiting = 1;
+        offer_cycle   = cycle;
+      end
+
       // Transfers at this edge
       if (uop_ready_o) begin
         for (int lane = 0; lane < DecodeWidth; lane++) begin
@@ -811,13 +1096,16 @@ module sq_tb_backend
             if (window || ended) begin
               uops_dropped++;
             end else begin
-              arrival.uop   = uop_i[lane];
+              arrival.uop = uop_i[lane];
               arrival.cycle = cycle;
+              arrival.offered = offer_cycle;
               inbound.push_back(arrival);
             end
           end
         end
       end
+
+      if (uop_ready_o || redirect_valid_o) offer_waiting = 0;
 
       // Redirect that this edge samples
       if (redirect_valid_o) redirect_sampled(redirect_o);

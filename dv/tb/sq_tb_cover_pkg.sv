@@ -20,6 +20,9 @@ package sq_tb_cover_pkg;
   longint unsigned cover_hits[CoverCases];
   bit cover_watched[CoverCases];
 
+  // Pre-decode redirects at the predictor's arbiter, for the delivery profile
+  longint unsigned predecode_redirects;
+
   // Blocks that left F1 translated by an ITLB refill, by FTQ index
   bit block_after_tlb_miss[longint unsigned];
 

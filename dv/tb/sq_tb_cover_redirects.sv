@@ -1,4 +1,5 @@
-// Counts cycles in which both redirects reach the arbiter while a refill beat is taken
+// Counts cycles in which both redirects reach the arbiter while a refill beat is taken, and every
+// pre-decode redirect
 module sq_tb_cover_redirects
   import sq_tb_cover_pkg::*;
 (
@@ -12,6 +13,7 @@ module sq_tb_cover_redirects
   initial sq_tb_cover_watch(CoverRedirectsMeetRefill);
 
   always @(posedge clk_i) begin
+    if (rst_ni && predecode_redirect_i) predecode_redirects++;
     if (rst_ni && backend_redirect_i && predecode_redirect_i && refill_beat_i) begin
       sq_tb_cover_hit(CoverRedirectsMeetRefill);
     end

@@ -132,7 +132,18 @@ module tb;
       .sfence_vma_o    (sfence_vma),
       .priv_o          (priv),
       .satp_mode_o     (satp_mode),
-      .asid_o          (asid)
+      .asid_o          (asid),
+      .tlb_req_valid_i (tlb_req_valid),
+      .tlb_req_ready_i (tlb_req_ready),
+      .tlb_req_i       (tlb_req),
+      .tlb_rsp_valid_i (tlb_rsp_valid),
+      .axi_ar_valid_i  (axi_ar_valid),
+      .axi_ar_ready_i  (axi_ar_ready),
+      .axi_ar_i        (axi_ar),
+      .axi_r_valid_i   (axi_r_valid),
+      .axi_r_ready_i   (axi_r_ready),
+      .axi_r_id_i      (axi_r.id),
+      .axi_r_last_i    (axi_r.last)
   );
 
   sq_tb_axi_mem #(
@@ -299,71 +310,151 @@ module tb;
     if (value[10] == 0 || error) sq_tb_error("CYCLES does not count after unfreezing");
   endtask
 
-  function automatic void report_penalty(string source, int samples[$], int unsigned limit);
+  function automatic void report_penalty(string source, int samples[$], string limit);
     int sorted[$] = samples;
     if (sorted.size() == 0) begin
-      $display("MEASURE redirect penalty, %s [%s]: no mispredict with the back end ready", source,
+      $display("MEASURE redirect penalty, %s [%s]: no back-end redirect", source,
                knobs.make_target);
       return;
     end
     sorted.sort();
     $display(
-        "MEASURE redirect penalty, %s [%s]: min %0d, median %0d, max %0d cycles over %0d %s %0d",
+        "MEASURE redirect penalty, %s [%s]: min %0d, median %0d, max %0d cycles over %0d %s, %s",
         source, knobs.make_target, sorted[0], sorted[sorted.size()/2], sorted[$], sorted.size(),
-        "mispredicts, limit", limit);
+        "back-end redirects", limit);
   endfunction
 
-  // uopc_penalty_max: every redirect target served by the micro-op cache is on the port within
-  // the bound, and at least one such target was measured
-  function automatic void bound_uopc_penalty();
+  // Every back-end redirect of the first two classes stays within its limit. The first few
+  // over the limit are printed as cases.
+  function automatic void bound_penalties();
     int unsigned bound;
-    int over = 0;
-    int worst = 0;
+    int shown = 0;
+    foreach (u_backend.penalties_over[i]) begin
+      if (shown < 8) $display("SQ-TB: penalty case: %s", u_backend.describe_penalty(
+                              u_backend.penalties_over[i]));
+      shown++;
+    end
+    if (u_backend.penalties_over.size() != 0) begin
+      sq_tb_error($sformatf("%0d back-end redirects over the redirect penalty limit",
+                            u_backend.penalties_over.size()));
+    end
+
+    // uopc_penalty_max also needs a target served by the micro-op cache
     if (!$value$plusargs("uopc_penalty_max=%d", bound)) return;
     if (!sq_tb_uopc_pkg::uopc_watched) begin
       sq_tb_error("uopc_penalty_max: the design has no micro-op cache to measure");
-      return;
-    end
-    if (u_backend.penalties_uopc.size() == 0) begin
+    end else if (u_backend.penalties_uopc.size() == 0) begin
       sq_tb_error("uopc_penalty_max: no redirect target was served by the micro-op cache");
-      return;
-    end
-    foreach (u_backend.penalties_uopc[i]) begin
-      if (u_backend.penalties_uopc[i] > int'(bound)) over++;
-      if (u_backend.penalties_uopc[i] > worst) worst = u_backend.penalties_uopc[i];
-    end
-    if (over != 0) begin
-      sq_tb_error($sformatf(
-                  "redirect penalty on a micro-op cache hit: %0d of %0d samples over %0d, worst %0d",
-                  over, u_backend.penalties_uopc.size(), bound, worst));
     end
   endfunction
 
-  // uopc_hit_min_pct: counters sampled when the delivery window opens, so that the share of
-  // blocks served by the micro-op cache leaves out the warm-up
+  // uopc_hit_min_pct and uopc_pd_redirect_max: counters sampled when the delivery window opens,
+  // so that the warm-up is left out, and for the pre-decode redirects again when it closes
   int unsigned uopc_hit_min_pct;
+  int unsigned uopc_pd_redirect_max;
   bit share_wanted;
+  bit quiet_wanted;
   bit share_sampling;
   bit share_sampled;
+  bit quiet_sampled;
   logic [63:0] share_blocks_start;
   logic [63:0] share_hits_start;
+  logic [63:0] quiet_start;
+  logic [63:0] quiet_end;
+  longint unsigned quiet_end_cycle;
 
   initial begin
     bit blocks_error;
     bit hits_error;
+    bit start_error;
+    bit end_error;
     share_sampling = 1'b0;
     share_sampled = 1'b0;
+    quiet_sampled = 1'b0;
     share_wanted = $value$plusargs("uopc_hit_min_pct=%d", uopc_hit_min_pct);
-    if (share_wanted) begin
+    quiet_wanted = $value$plusargs("uopc_pd_redirect_max=%d", uopc_pd_redirect_max);
+    if (share_wanted || quiet_wanted) begin
       wait (u_backend.delivery_started);
       share_sampling = 1'b1;
       u_regs.read(RegBlocks, share_blocks_start, blocks_error);
       u_regs.read(RegUopcHit, share_hits_start, hits_error);
-      if (blocks_error || hits_error) sq_tb_error("uopc_hit_min_pct: counter read with error");
-      share_sampled  = 1'b1;
+      u_regs.read(RegRedirPredecode, quiet_start, start_error);
+      if (blocks_error || hits_error || start_error)
+        sq_tb_error("delivery window: counter read with error");
+      share_sampled = 1'b1;
+      if (quiet_wanted) begin
+        quiet_end_cycle = u_backend.delivery_start + knobs.delivery_cycles;
+        wait (u_backend.cycle >= quiet_end_cycle || u_backend.ended);
+        if (u_backend.cycle >= quiet_end_cycle) begin
+          u_regs.read(RegRedirPredecode, quiet_end, end_error);
+          if (end_error) sq_tb_error("uopc_pd_redirect_max: counter read with error");
+          quiet_sampled = 1'b1;
+        end
+      end
       share_sampling = 1'b0;
     end
   end
+
+  // uopc_pd_redirect_max: REDIR_PREDECODE over the delivery window of a loop served from the
+  // micro-op cache
+  function automatic void bound_predecode_redirects();
+    longint unsigned redirects;
+    if (!quiet_wanted) return;
+    if (!knobs.ctrl[6]) begin
+      sq_tb_error("uopc_pd_redirect_max: the micro-op cache is disabled");
+      return;
+    end
+    if (!quiet_sampled) begin
+      sq_tb_error("uopc_pd_redirect_max: the program ended before the delivery window closed");
+      return;
+    end
+    redirects = quiet_end - quiet_start;
+    $display("MEASURE pre-decode redirects in the delivery window [%s]: %0d in %0d cycles, %s %0d",
+             knobs.make_target, redirects, knobs.delivery_cycles, "limit", uopc_pd_redirect_max);
+    if (redirects > longint'(uopc_pd_redirect_max)) begin
+      sq_tb_error($sformatf("%0d pre-decode redirects in the delivery window, limit %0d", redirects,
+                            uopc_pd_redirect_max));
+    end
+  endfunction
+
+  // Micro-ops per cycle over the delivery window with the cause of every short cycle, and the
+  // delivery_min_pct bound
+  function automatic void report_delivery();
+    longint unsigned histogram[];
+    longint unsigned causes[];
+    int unsigned min_pct;
+    bit bounded = $value$plusargs("delivery_min_pct=%d", min_pct);
+    string line;
+    longint unsigned width_total = longint'(knobs.delivery_cycles) * DecodeWidth;
+    if (!u_backend.delivery_started ||
+        u_backend.cycle < u_backend.delivery_start + knobs.delivery_cycles) begin
+      $display("MEASURE delivery [%s]: program ended before %0d cycles of the loop",
+               knobs.make_target, knobs.delivery_cycles);
+      if (bounded) sq_tb_error("delivery_min_pct: the delivery window did not close");
+      return;
+    end
+    $display("MEASURE delivery [%s]: %0d micro-ops in %0d cycles, %s of decode width %0d",
+             knobs.make_target, u_backend.delivery_count, knobs.delivery_cycles, percent(
+             u_backend.delivery_count, width_total), DecodeWidth);
+    u_backend.delivery_profile(histogram, causes);
+    line = "";
+    foreach (histogram[i]) begin
+      line = {line, $sformatf("%s%0d:%0d", (i == 0) ? "" : " ", i, histogram[i])};
+    end
+    $display("MEASURE delivery per cycle [%s]: micro-ops:cycles %s", knobs.make_target, line);
+    line = "";
+    foreach (causes[i]) begin
+      if (causes[i] == 0) continue;
+      line = {line, $sformatf("%s%s %0d", (line == "") ? "" : ", ",
+                              u_backend.short_cause_name(i), causes[i])};
+    end
+    if (line == "") line = "none";
+    $display("MEASURE delivery short cycles [%s]: %s", knobs.make_target, line);
+    if (bounded && 100 * u_backend.delivery_count < longint'(min_pct) * width_total) begin
+      sq_tb_error($sformatf("delivery %s of decode width, below %0d %%", percent(
+                            u_backend.delivery_count, width_total), min_pct));
+    end
+  endfunction
 
   // From the start of the delivery window to the end of the program, UOPC_HIT is at least the
   // given share of BLOCKS
@@ -431,7 +522,6 @@ module tb;
   endfunction
 
   task automatic report();
-    int sorted[$];
     real ref_mpki;
     real gshare_mpki;
     real rtl_mpki;
@@ -454,39 +544,23 @@ module tb;
     $display(
         "SQ-TB: %0d fence.i, %0d sfence.vma, %0d AXI reads (%0d with errors), %0d TLB requests",
         u_backend.fences, u_backend.sfences, axi_reads, axi_errors, tlb_requests);
-    if (u_backend.penalties.size() > 0) begin
-      sorted = u_backend.penalties;
-      sorted.sort();
-      $display("MEASURE redirect penalty [%s]: min %0d, median %0d, max %0d cycles over %0d %s",
-               knobs.make_target, sorted[0], sorted[sorted.size()/2], sorted[$], sorted.size(),
-               "mispredicts with the back end ready");
-    end
     if (sq_tb_uopc_pkg::uopc_watched) begin
-      report_penalty("micro-op cache hit", u_backend.penalties_uopc, 4);
-      report_penalty("instruction-cache hit", u_backend.penalties_icache, 8);
-      $display("SQ-TB: %0d mispredict targets missed the instruction cache and are in neither",
-               u_backend.penalties_refill);
+      report_penalty("micro-op cache hit", u_backend.penalties_uopc, $sformatf(
+                     "limit %0d", u_backend.uopc_penalty_limit()));
     end
-    bound_uopc_penalty();
+    report_penalty("instruction-cache hit", u_backend.penalties_icache, $sformatf(
+                   "limit %0d", u_backend.icache_penalty_limit()));
+    report_penalty("ITLB or instruction-cache miss", u_backend.penalties_other, "no limit");
+    bound_penalties();
     bound_uopc_share();
+    bound_predecode_redirects();
     bound_uopc_hit_wait();
     if (knobs.ctrl[7]) prefetch = "on";
     else prefetch = "off";
     $display("MEASURE demand misses [%s]: %0d in %0d instructions, %s per thousand, %s %s",
              knobs.make_target, icache_misses, run_insns, per_thousand(icache_misses, run_insns),
              "next-line prefetch", prefetch);
-    if (knobs.delivery_after != 0) begin
-      if (u_backend.delivery_started &&
-          u_backend.cycle >= u_backend.delivery_start + knobs.delivery_cycles) begin
-        $display("MEASURE delivery [%s]: %0d micro-ops in %0d cycles, %s of decode width %0d",
-                 knobs.make_target, u_backend.delivery_count, knobs.delivery_cycles, percent(
-                 u_backend.delivery_count, longint'(knobs.delivery_cycles) * DecodeWidth),
-                 DecodeWidth);
-      end else begin
-        $display("MEASURE delivery [%s]: program ended before %0d cycles of the loop",
-                 knobs.make_target, knobs.delivery_cycles);
-      end
-    end
+    if (knobs.delivery_after != 0) report_delivery();
     if (insns != 0) begin
       rtl_mpki = 1000.0 * real'(u_backend.mispredicts_cond) / real'(insns);
       ref_mpki = u_backend.ref_model.cond_mpki();
