@@ -78,6 +78,7 @@ module sq_tb_backend
     target_class_e cls;
     string cause;
     int cycles;
+    int ftq_blocks;
   } penalty_t;
 
   // Why a cycle of the delivery window carried fewer correct micro-ops than the decode width
@@ -193,6 +194,8 @@ module sq_tb_backend
   int penalties_other[$];
   penalty_t penalties_over[$];
   bit penalty_armed;
+  bit penalty_ftq_full;
+  int penalty_ftq_blocks;
   bit wrong_path_bases[u64_t];
   longint unsigned penalty_start;
   time penalty_since;
@@ -449,6 +452,8 @@ module sq_tb_backend
       sq_tb_cover_pkg::sq_tb_cover_return_mispredict();
     end
     penalty_armed = 1;
+    penalty_ftq_full = 0;
+    penalty_ftq_blocks = 0;
     penalty_start = cycle;
     penalty_since = sq_tb_uopc_pkg::now();
     penalty_kind  = redirect.kind;
@@ -606,7 +611,8 @@ module sq_tb_backend
 
   // First correct micro-op after a back-end redirect. The target goes by its own path: its
   // translation or a refill of its lines seen at the ports since the redirect puts it in the
-  // third class, which has no limit, and so does a fetch fault.
+  // third class, which has no limit. So do a fetch fault and an FTQ that the back end left full
+  // of uncommitted blocks, because the target then waits for a commit.
   function automatic void measure_penalty(int idx, u64_t pc, int len_hw, longint unsigned offered,
                                           bit fault);
     penalty_t sample;
@@ -619,9 +625,11 @@ module sq_tb_backend
     sample.idx = idx;
     sample.target = pc;
     sample.cycles = int'(offered - penalty_start);
+    sample.ftq_blocks = penalty_ftq_blocks;
     sample.cls = TargetOther;
     sample.cause = "";
     if (fault) sample.cause = "fetch fault";
+    else if (penalty_ftq_full) sample.cause = "FTQ full";
     else if (translated_since(pc) || translated_since(last_byte)) sample.cause = "ITLB miss";
     else if (sq_tb_uopc_pkg::first_lookup_hit(idx, pc_start[idx], penalty_since))
       sample.cls = TargetUopc;
@@ -644,16 +652,35 @@ module sq_tb_backend
     end
   endfunction
 
+  // Redirects of one class over its limit, and the worst of them
+  function automatic string penalty_overs(target_class_e cls);
+    int count = 0;
+    int worst = 0;
+    foreach (penalties_over[i]) begin
+      if (penalties_over[i].cls != cls) continue;
+      count++;
+      if (penalties_over[i].cycles > worst) worst = penalties_over[i].cycles;
+    end
+    return $sformatf("%0d %s over %0d (worst %0d)", count, target_class_name(cls),
+                     penalty_limit(cls), worst);
+  endfunction
+
+  function automatic string penalty_summary();
+    return {penalty_overs(TargetUopc), ", ", penalty_overs(TargetIcache)};
+  endfunction
+
   function automatic string describe_penalty(penalty_t sample);
     return $sformatf(
-        "redirect at cycle %0d (%s) to FTQ %0d target %h, %s: %0d cycles, limit %0d",
+        "redirect at cycle %0d (%s) to FTQ %0d target %h, %s: %0d cycles, limit %0d (%0d %s)",
         sample.cycle,
         sample.kind.name(),
         sample.idx,
         sample.target,
         target_class_name(sample.cls),
         sample.cycles,
-        penalty_limit(sample.cls)
+        penalty_limit(sample.cls),
+        sample.ftq_blocks,
+        "uncommitted blocks at most"
     );
   endfunction
 
@@ -1109,6 +1136,10 @@ module sq_tb_backend
 
       // Redirect that this edge samples
       if (redirect_valid_o) redirect_sampled(redirect_o);
+      if (penalty_armed && age(youngest) + 1 > penalty_ftq_blocks) begin
+        penalty_ftq_blocks = age(youngest) + 1;
+        if (penalty_ftq_blocks >= int'(FtqEntries)) penalty_ftq_full = 1;
+      end
 
       // Check what can be checked
       while (inbound.size() > 0 && !window && !ended) begin

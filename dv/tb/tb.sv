@@ -335,8 +335,8 @@ module tb;
       shown++;
     end
     if (u_backend.penalties_over.size() != 0) begin
-      sq_tb_error($sformatf("%0d back-end redirects over the redirect penalty limit",
-                            u_backend.penalties_over.size()));
+      sq_tb_error($sformatf("%0d back-end redirects over the redirect penalty limit: %s",
+                            u_backend.penalties_over.size(), u_backend.penalty_summary()));
     end
 
     // uopc_penalty_max also needs a target served by the micro-op cache
@@ -550,7 +550,8 @@ module tb;
     end
     report_penalty("instruction-cache hit", u_backend.penalties_icache, $sformatf(
                    "limit %0d", u_backend.icache_penalty_limit()));
-    report_penalty("ITLB or instruction-cache miss", u_backend.penalties_other, "no limit");
+    report_penalty("other (ITLB or cache miss, FTQ full, fault)", u_backend.penalties_other,
+                   "no limit");
     bound_penalties();
     bound_uopc_share();
     bound_predecode_redirects();
