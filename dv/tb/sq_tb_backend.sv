@@ -665,6 +665,10 @@ module sq_tb_backend
                      penalty_limit(cls), worst);
   endfunction
 
+  function automatic bit over_uopc_class(int i);
+    return penalties_over[i].cls == TargetUopc;
+  endfunction
+
   function automatic string penalty_summary();
     return {penalty_overs(TargetUopc), ", ", penalty_overs(TargetIcache)};
   endfunction
@@ -769,7 +773,8 @@ module sq_tb_backend
     progress_cycle = cycle;
     uops_checked++;
     measure_penalty(record.idx, pc, record.len_hw, offered_cycle, 1'b0);
-    if (delivery_started && arrival_cycle < delivery_start + knobs.delivery_cycles) begin
+    if (delivery_started && arrival_cycle >= delivery_start &&
+        arrival_cycle < delivery_start + knobs.delivery_cycles) begin
       delivery_count++;
       if (delivered_at.exists(arrival_cycle)) delivered_at[arrival_cycle]++;
       else delivered_at[arrival_cycle] = 1;
@@ -943,10 +948,11 @@ module sq_tb_backend
     accept_record(uop, pc, expect_index, count, 0, arrival.cycle, arrival.offered);
     expect_index += count;
     insns_checked += count;
+    // The window opens with the next whole cycle, so that its first cycle is not counted short
     if (knobs.delivery_after != 0 && !delivery_started && expect_index >= knobs.delivery_after)
     begin
       delivery_started = 1;
-      delivery_start   = arrival.cycle;
+      delivery_start   = arrival.cycle + 1;
     end
 
     // fence.i: make the older stores visible, flush, and restart after it

@@ -325,14 +325,17 @@ module tb;
   endfunction
 
   // Every back-end redirect of the first two classes stays within its limit. The first few
-  // over the limit are printed as cases.
+  // over the limit of each class are printed as cases.
   function automatic void bound_penalties();
     int unsigned bound;
-    int shown = 0;
+    int shown[2] = '{0, 0};
     foreach (u_backend.penalties_over[i]) begin
-      if (shown < 8) $display("SQ-TB: penalty case: %s", u_backend.describe_penalty(
-                              u_backend.penalties_over[i]));
-      shown++;
+      automatic int uopc = int'(u_backend.over_uopc_class(i));
+      if (shown[uopc] < 4) begin
+        $display("SQ-TB: penalty case: %s",
+                 u_backend.describe_penalty(u_backend.penalties_over[i]));
+      end
+      shown[uopc]++;
     end
     if (u_backend.penalties_over.size() != 0) begin
       sq_tb_error($sformatf("%0d back-end redirects over the redirect penalty limit: %s",
