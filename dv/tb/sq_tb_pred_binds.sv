@@ -61,6 +61,7 @@ bind sq_bim sq_tb_updq_count u_bim_count (
     .push_valid_i(update_send),
     .push_drop_o (drop_o),
     .sweep_o     (busy_o)
+);
 
 bind sq_btb sq_tb_btb_copies #(
     .Cfg(Cfg)
