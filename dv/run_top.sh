@@ -72,6 +72,19 @@ for name in $known; do
     -e "s/^PASS $name\$/PASS $name (tagged +known_issue, which can now be removed)/" "$out/results.txt"
 done
 
+# A row whose +known_miss knob names limits that it missed passed every other check; it is reported
+# as KNOWN with the limits, and a row that missed none of them is reported so that the knob can go
+for name in $(awk '!/^#/ && NF >= 4 { for (i = 5; i <= NF; i++) if ($i ~ /^\+known_miss=/) print $1 }' "$list"); do
+  grep -q "^PASS $name\$" "$out/results.txt" || continue
+  missed=$(sed -n 's/^SQ-TB: KNOWN limits missed: //p' "$out/$name.log" | head -1)
+  if [ -n "$missed" ]; then
+    sed -i "s/^PASS $name\$/KNOWN $name (limits missed: $missed, see the known issues)/" "$out/results.txt"
+  else
+    sed -i "s/^PASS $name\$/PASS $name (no limit of its +known_miss missed, the knob can go)/" \
+      "$out/results.txt"
+  fi
+done
+
 cat "$out/results.txt"
 grep -h '^MEASURE' "$out"/*.log 2>/dev/null | sort -u >"$out/measures.txt"
 passed=$(grep -c '^PASS' "$out/results.txt")

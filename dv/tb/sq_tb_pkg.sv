@@ -1005,6 +1005,32 @@ package sq_tb_pkg;
     if (error_count >= knobs.max_errors) $fatal(1, "SQ-TB: too many errors");
   endfunction
 
+  // A row's +known_miss=LIMIT[,LIMIT...] names the limits that it misses for a reason given in the
+  // known-issues list (penalty, delivery, model, gshare). Such a miss is reported as KNOWN and does
+  // not fail the row, while every other check keeps failing it.
+  int unsigned known_miss_count;
+  string known_missed[$];
+
+  function automatic bit sq_tb_miss_known(string limit);
+    string list;
+    if (!$value$plusargs("known_miss=%s", list)) return 1'b0;
+    list = {",", list, ","};
+    for (int i = 0; i + limit.len() + 2 <= list.len(); i++) begin
+      if (list.substr(i, i + limit.len() + 1) == {",", limit, ","}) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void sq_tb_limit_miss(string limit, string message);
+    if (!sq_tb_miss_known(limit)) begin
+      sq_tb_error({"[", limit, "] ", message});
+      return;
+    end
+    known_miss_count++;
+    if (!(limit inside {known_missed})) known_missed.push_back(limit);
+    $display("SQ-TB KNOWN %s at %0t: %s", limit, $time, message);
+  endfunction
+
   function automatic bit sq_tb_load_image(string path);
     int   fd;
     int   code;

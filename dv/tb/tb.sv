@@ -355,8 +355,9 @@ module tb;
       shown[uopc]++;
     end
     if (u_backend.penalties_over.size() != 0) begin
-      sq_tb_error($sformatf("%0d back-end redirects over the redirect penalty limit: %s",
-                            u_backend.penalties_over.size(), u_backend.penalty_summary()));
+      sq_tb_limit_miss("penalty", $sformatf(
+                       "%0d back-end redirects over the redirect penalty limit: %s",
+                       u_backend.penalties_over.size(), u_backend.penalty_summary()));
     end
 
     // uopc_penalty_max also needs a target served by the micro-op cache
@@ -471,8 +472,8 @@ module tb;
     if (line == "") line = "none";
     $display("MEASURE delivery short cycles [%s]: %s", knobs.make_target, line);
     if (bounded && 100 * u_backend.delivery_count < longint'(min_pct) * width_total) begin
-      sq_tb_error($sformatf("delivery %s of decode width, below %0d %%", percent(
-                            u_backend.delivery_count, width_total), min_pct));
+      sq_tb_limit_miss("delivery", $sformatf("delivery %s of decode width, below %0d %%", percent(
+                       u_backend.delivery_count, width_total), min_pct));
     end
   endfunction
 
@@ -560,8 +561,9 @@ module tb;
       return;
     end
     if (100 * design_count > 105 * reference_count) begin
-      sq_tb_error($sformatf("conditional mispredicts %0d exceed 1.05 times the reference's %0d",
-                            design_count, reference_count));
+      sq_tb_limit_miss("model", $sformatf(
+                       "conditional mispredicts %0d exceed 1.05 times the reference's %0d",
+                       design_count, reference_count));
     end
     if (mode != "ratio") return;
     if (!sq_ref_pkg::sq_ref_carries_ratio(program_name)) begin
@@ -570,8 +572,9 @@ module tb;
       return;
     end
     if (10 * design_count > 7 * gshare_count) begin
-      sq_tb_error($sformatf("conditional mispredicts %0d exceed 0.7 times the gshare's %0d",
-                            design_count, gshare_count));
+      sq_tb_limit_miss("gshare", $sformatf(
+                       "conditional mispredicts %0d exceed 0.7 times the gshare's %0d",
+                       design_count, gshare_count));
     end
   endfunction
 
@@ -678,6 +681,11 @@ module tb;
     if (error_count != 0) begin
       $error("SQ-TB: FAIL test %s with %0d errors", knobs.test_name, error_count);
       $fatal(1, "SQ-TB: test failed");
+    end
+    if (known_miss_count != 0) begin
+      string missed = "";
+      foreach (known_missed[i]) missed = {missed, (i == 0) ? "" : ",", known_missed[i]};
+      $display("SQ-TB: KNOWN limits missed: %s", missed);
     end
     $display("SQ-TB: PASS test %s build %s seed %0d", knobs.test_name, knobs.build_name,
              knobs.seed);
