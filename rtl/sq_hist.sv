@@ -170,7 +170,7 @@ module sq_hist
   // Assertions
   for (genvar t = 0; t < Tables; t++) begin : g_length_check
     // A cycle adds up to four bits, and their leaving bits must all have been written before it
-    if (Cfg.TageHist[t] < WindowBits) begin : g_too_short
+    if (int'(Cfg.TageHist[t]) < WindowBits) begin : g_too_short
       $error(
           "sq_hist: table %0d has %0d history bits, fewer than the %0d a cycle can add",
           t,
