@@ -341,11 +341,11 @@ each, and so does every TAGE table. The three indirect tables have one queue eac
 store of four pending targets, and an update that finds the store full is dropped like one that
 meets a full queue.
 
-The bimodal queue has a holding register in front of it. An update that meets the full queue waits
-there and enters the queue ahead of the next update, one cycle at a time, so only an update that
-finds both the queue and the register full is dropped. A single lost update can flip the P bit of
-an alternating branch for good, because the counter then sees two equal outcomes in a row. The
-TAGE tables have no such register.
+The bimodal queue has two holding registers in front of it. An update that meets the full queue
+waits there, and the oldest held update enters the queue ahead of any newer one, one per cycle,
+so only an update that finds the queue and both registers full is dropped. A single lost update
+can flip the P bit of an alternating branch for good, because the counter then sees two equal
+outcomes in a row. The TAGE tables have no such registers.
 
 Each bank makes one access per cycle, and a read-modify-write takes two of them at least two
 cycles apart, so entries for one row retire at most one per three cycles. A bank keeps up with its

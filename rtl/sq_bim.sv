@@ -164,43 +164,64 @@ module sq_bim
   assign pred_row  = req_pc_i[PacketBits+BankBits+:RowBits];
   assign pred_read = req_valid_i && enable_i && !sweep;
 
-  // Holding register in front of the queue. An update that finds the queue full waits here and
-  // enters ahead of the next one, so a single full cycle costs no update. Only an update that meets
-  // a full queue with the register taken is dropped, and every update is dropped during the sweep.
-  logic hold_valid_q;
-  logic [BankBits-1:0] hold_bank_q;
-  logic [RowBits-1:0] hold_row_q;
-  bim_update_t hold_entry_q;
-  logic push_valid;
-  logic [BankBits-1:0] push_bank;
-  logic [RowBits-1:0] push_row;
-  bim_update_t push_entry;
-  logic update_drop;
-  logic hold_load;
+  // Holding registers in front of the queue. An update that finds the queue full waits here, and
+  // the oldest held update enters the queue ahead of any new one, so a short run of full cycles
+  // costs no update. Only an update that meets a full queue with every register taken is dropped,
+  // and every update is dropped during the sweep.
+  typedef struct packed {
+    logic [BankBits-1:0] bank;
+    logic [RowBits-1:0] row;
+    bim_update_t entry;
+  } bim_held_t;
 
-  assign push_valid = hold_valid_q || update_send;
-  assign push_bank = hold_valid_q ? hold_bank_q : update_bank;
-  assign push_row = hold_valid_q ? hold_row_q : update_row;
-  assign push_entry = hold_valid_q ? hold_entry_q : update_entry;
-  assign update_drop = update_send && (sweep || (hold_valid_q && queue_drop));
-  assign hold_load = update_send && !update_drop && (hold_valid_q || queue_drop);
+  localparam int unsigned HoldDepth = 2;
+  localparam int unsigned HoldCountBits = $clog2(HoldDepth + 1);
+  localparam int unsigned HoldIdxBits = $clog2(HoldDepth);
+
+  bim_held_t [HoldDepth-1:0] hold_q;
+  bim_held_t [HoldDepth-1:0] hold_d;
+  logic [HoldCountBits-1:0] hold_count_q;
+  logic [HoldCountBits-1:0] hold_left;
+  bim_held_t incoming;
+  bim_held_t push_held;
+  logic held_any;
+  logic head_taken;
+  logic incoming_waits;
+  logic hold_write;
+  logic push_valid;
+  logic update_drop;
+
+  assign incoming.bank = update_bank;
+  assign incoming.row = update_row;
+  assign incoming.entry = update_entry;
+  assign held_any = hold_count_q != '0;
+  assign push_valid = held_any || update_send;
+  assign push_held = held_any ? hold_q[0] : incoming;
+  assign head_taken = held_any && !queue_drop;
+  assign hold_left = hold_count_q - HoldCountBits'(head_taken);
+  assign incoming_waits = update_send && (held_any || queue_drop);
+  assign update_drop = update_send &&
+      (sweep || (incoming_waits && hold_left == HoldCountBits'(HoldDepth)));
+  assign hold_write = incoming_waits && !update_drop;
+
+  always_comb begin
+    hold_d = hold_q;
+    if (head_taken) begin
+      for (int unsigned i = 0; i + 1 < HoldDepth; i++) hold_d[i] = hold_q[i+1];
+    end
+    if (hold_write) hold_d[hold_left[HoldIdxBits-1:0]] = incoming;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_valid_q <= 1'b0;
-    end else if (hold_valid_q) begin
-      hold_valid_q <= queue_drop || update_send;
+      hold_count_q <= '0;
     end else begin
-      hold_valid_q <= hold_load;
+      hold_count_q <= hold_left + HoldCountBits'(hold_write);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (hold_load) begin
-      hold_bank_q  <= update_bank;
-      hold_row_q   <= update_row;
-      hold_entry_q <= update_entry;
-    end
+    hold_q <= hold_d;
   end
 
   sq_pred_updq #(
@@ -212,9 +233,9 @@ module sq_bim
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .push_valid_i (push_valid),
-      .push_bank_i  (push_bank),
-      .push_row_i   (push_row),
-      .push_data_i  (DataBits'(push_entry)),
+      .push_bank_i  (push_held.bank),
+      .push_row_i   (push_held.row),
+      .push_data_i  (DataBits'(push_held.entry)),
       .push_drop_o  (queue_drop),
       .pred_valid_i (pred_read),
       .pred_bank_i  (pred_bank),
@@ -414,23 +435,24 @@ module sq_bim
 
   a_drop_only_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      drop_o |-> sweep || (hold_valid_q && queue_full))
-  else $error("bimodal update dropped with room in the queue or the holding register");
+      drop_o |-> sweep || (hold_count_q == HoldCountBits'(HoldDepth) && queue_full))
+  else $error("bimodal update dropped with room in the queue or the holding registers");
 
   a_hold_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      hold_valid_q && queue_drop |=> hold_valid_q && $stable(
-      hold_entry_q
+      held_any && queue_drop |=> held_any && $stable(
+      hold_q[0]
   ))
   else $error("bimodal held update lost at a full queue");
 
-  a_hold_not_in_sweep :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sweep |-> !hold_valid_q)
-  else $error("bimodal update held during the sweep");
+  a_hold_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hold_count_q <= HoldCountBits'(HoldDepth) && !(sweep && held_any))
+  else $error("bimodal holding registers over their depth or in use during the sweep");
 
   a_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {req_valid_i, enable_i, update_i.valid, resp_valid_o, drop_o, busy_o, hold_valid_q}
+      {req_valid_i, enable_i, update_i.valid, resp_valid_o, drop_o, busy_o, hold_count_q}
   ))
   else $error("unknown valid on bimodal ports");
 

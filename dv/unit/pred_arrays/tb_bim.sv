@@ -14,6 +14,7 @@ module tb_bim;
   localparam int unsigned RowBits = IndexBits - BankBits;
   localparam int unsigned Rows = Cfg.BimRows / Banks;
   localparam int unsigned Depth = Cfg.UpdQueueDepth;
+  localparam int unsigned HoldDepth = 2;
   localparam int unsigned HoldLatency = Cfg.UpdMaxWait + 1;
   localparam int unsigned HwIdxBits = $clog2(Halfwords);
   localparam int unsigned HashBits = HwIdxBits;
@@ -542,17 +543,18 @@ module tb_bim;
     req_want = 1'b1;
     req_pc = random_pc(int'(bank));
     dropped_before = dropped;
-    for (int unsigned i = 0; i <= Depth + 1; i++) begin
+    for (int unsigned i = 0; i <= Depth + HoldDepth; i++) begin
       update = random_update(int'(bank), 1'b1);
       step();
     end
     update = '0;
     if (dropped != dropped_before + 1) begin
       fail($sformatf(
-           "%0d drops for %0d updates into an empty queue of %0d and its holding register",
+           "%0d drops for %0d updates into an empty queue of %0d and %0d holding registers",
            dropped - dropped_before,
-           Depth + 2,
-           Depth
+           Depth + HoldDepth + 1,
+           Depth,
+           HoldDepth
            ));
     end
     repeat (2 * Depth * (HoldLatency + 1) + 4) step();
