@@ -41,22 +41,21 @@ targets below has had two rounds of work, and the figures are the best measured.
   table above the provider and a 4-bit table 0 in both the design and the model, is met on
   ``sort``, ``treewalk``, ``deeprec`` and ``bigloop`` in both builds and on ``recurse_small``,
   ``dispatch_small`` and ``bankloop_small``. It is missed on ``recurse`` (1.16 times the
-  reference), ``threebr`` (1.65 and 1.38 small), ``databranch`` (1.07 and 1.11), ``bytecode``
-  (1.21 and 1.14), ``dispatch`` (1.16), ``bankloop`` (1.33), ``interp`` (1.20 in both builds),
-  ``twosite`` (2.00 and 1.43) and ``treewalk_small`` (1.053). On ``interp``, ``twosite``,
-  ``bytecode``, ``dispatch`` and ``bankloop`` both figures are below 0.4 per 1,000 instructions,
-  where a few mispredicts decide the ratio (``interp`` has 6 against the model's 5). The reference
-  model predicts each block with every older update applied, while the design predicts about 48
-  blocks ahead of commit. A branch that mispredicts for want of an entry therefore mispredicts
-  again in every instance predicted before the first update lands, and on ``threebr``, whose
-  remaining mispredicts in the model are all such cold ones, this is the whole gap. Two losses of
-  the design were removed. A dropped bimodal update flipped the P bit of ``threebr``'s alternating
-  branch at ``0x86`` three times in one run, each followed by a burst of TAGE allocations, and the
-  bimodal queue now has a holding register in front (bimodal drops on ``threebr`` 20 to 1,
-  ``treewalk`` 1,639 to 624, ``sort`` 294 to 152, ``recurse`` 317 to 180). An allocation that meets
-  the entry an earlier instance of the same branch and history allocated now trains it instead
-  of writing it again.
-- At most 0.7 times the gshare of equal storage is met on ``sort`` (0.690 and 0.697),
+  reference), ``threebr`` (1.65, and 1.38 small), ``databranch`` (1.07 and 1.12), ``bytecode``
+  (1.21 and 1.14), ``dispatch`` (1.16), ``bankloop`` (1.33), ``interp`` (1.20 in both builds) and
+  ``twosite`` (2.00 and 1.43). On ``interp``, ``twosite``, ``dispatch`` and ``bankloop`` the design
+  mispredicts 6, 14, 20 and 65 times against the model's 5, 7, 17 and 49, so a few mispredicts
+  decide the ratio. The reference model predicts each block with every older update applied,
+  while the design predicts about 48 blocks ahead of commit. A branch that mispredicts for want of
+  an entry therefore mispredicts again in every instance predicted before the first update lands.
+  On ``threebr`` the model's 48 remaining mispredicts are all such cold ones, and the design's
+  79 are the same ones repeated. Two losses of the design were removed. A dropped bimodal update
+  flipped the P bit of ``threebr``'s alternating branch at ``0x86`` three times in one run, each
+  flip followed by a burst of TAGE allocations, and the bimodal queue now has two holding registers
+  in front (bimodal drops on ``threebr`` 20 to 0, ``treewalk`` 1,639 to 355, ``sort`` 294 to 77,
+  ``recurse`` 317 to 117). An allocation that meets the entry an earlier instance of the same
+  branch and history allocated now trains it instead of writing it again.
+- At most 0.7 times the gshare of equal storage is met on ``sort`` (0.688 and 0.698),
   ``recurse``, ``treewalk``, ``interp``, ``twosite``, ``bytecode`` and ``dispatch`` in both builds,
   and missed on ``threebr`` (1.36 and 1.14) and ``bankloop`` (1.67 and 1.08), where the reference
   model misses it too (0.83 in both builds, and 1.26 and 1.05). ``databranch``, ``deeprec`` and
@@ -79,8 +78,8 @@ Weaknesses
 - A bimodal update of a branch whose bucket saw a counted update since its read is sent again
   even when it changes nothing. In a loop whose exit is counted, the inner blocks predicted before
   the exit's write lands are all resent, and in a one-packet loop they go through aged holds of S0.
-  The holding register in front of the bimodal queue took the drops down (``treewalk`` 624 of
-  58,921 updates), and they are reported, not bounded.
+  The holding registers in front of the bimodal queue took the drops down (``treewalk`` 355 of
+  59,069 updates), and they are reported, not bounded.
 - A pre-decode redirect is also raised when only the history bits or the return-stack action of a
   block are wrong. With every predictor off (``nopred``) every block with a conditional branch is
   redirected this way.
