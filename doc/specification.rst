@@ -386,10 +386,14 @@ The FTQ is a circular queue of 48 blocks (32 small) with four pointers: update (
 whose commit update has not been sent), commit (``head``), fetch (the next block for F0) and
 allocation. Flops hold the start PC, the prediction, the pre-decode summary written at F2, and
 whether the block was corrected by a redirect. Each flop field is a separate array of at most
-4,096 bits. Metadata goes to an SRAM of two single-port banks chosen by bit 1 of the entry index, written at
-S2 and read for the commit update. With the FTQ full and one block per cycle, S2 writes the entry
-two places behind the one that the update reads, and bit 1 puts those two in different banks. A redirect's read of that SRAM has the first claim on a bank, then the
-S2 write, then the commit read. The metadata holds the block's history and return-stack checkpoint.
+4,096 bits. Metadata goes to an SRAM of four single-port banks chosen by the low two bits of the
+entry index, written at S2 and read for the commit update. With the FTQ full and one block per
+cycle, S2 writes the entry two places behind the one that the update reads, and three places
+behind it in the cycle after an S0 stall, and the low two bits put each pair in different banks.
+With two banks chosen by bit 1, the second case lost every other commit read. Committed blocks
+then waited for their update, kept the FTQ full and left fetch without blocks, which cost a loop
+served from the micro-op cache about a tenth of its delivery. A redirect's read of that SRAM has the first claim
+on a bank, then the S2 write, then the commit read. The metadata holds the block's history and return-stack checkpoint.
 A back-end or pre-decode redirect reads the checkpoint of the block it names in the cycle it is
 broadcast, addressed from the redirect itself, and the restored history reaches the index of the
 target block in the next cycle. A redirect that names the block in S2 takes its checkpoint from

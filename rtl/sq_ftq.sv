@@ -2,11 +2,11 @@
 // Every predicted block lives here from its allocation in S0 until its commit update has been read,
 // in a circular buffer walked by four pointers: update, commit (head), IFU and BPU. Start PCs,
 // predictions, pre-decode summaries and outcome flags are flop arrays because fetch, redirects, the
-// PC port and the update read them in the same cycle, and prediction metadata sits in two
-// single-port SRAM banks by entry parity. When fetch has taken every allocated block, the S0 block
-// bypasses the queue and goes to F0 in the cycle it is allocated. A back-end or pre-decode redirect
-// reads the named block's checkpoint and hands it to the BPU in the next cycle with the block's
-// corrected history bits and return-stack action.
+// PC port and the update read them in the same cycle, and prediction metadata sits in four
+// single-port SRAM banks by the low two index bits. When fetch has taken every allocated block,
+// the S0 block bypasses the queue and goes to F0 in the cycle it is allocated. A back-end or
+// pre-decode redirect reads the named block's checkpoint and hands it to the BPU in the next cycle
+// with the block's corrected history bits and return-stack action.
 module sq_ftq
   import sq_pkg::*;
 #(
@@ -69,7 +69,9 @@ module sq_ftq
   localparam int unsigned HwIdxBits = $clog2(Halfwords);
   localparam int unsigned PcBits = VaddrBits - 1;
   localparam int unsigned MetaBits = $bits(sq_pred_meta_t);
-  localparam int unsigned BankDepth = Entries / 2;
+  localparam int unsigned MetaBanks = 4;
+  localparam int unsigned MetaBankBits = $clog2(MetaBanks);
+  localparam int unsigned BankDepth = Entries / MetaBanks;
   localparam int unsigned BankAddrBits = (BankDepth > 1) ? $clog2(BankDepth) : 1;
   localparam int unsigned DistBits = FtqIdxBits + 1;
 
@@ -459,9 +461,10 @@ module sq_ftq
   // that loses its bank always belongs to a block the redirect squashes. A redirect naming the
   // block in S2 takes its checkpoint from S2, so it leaves the bank to the S2 write.
   //
-  // Index bit 1 picks the bank and the other bits the row, so entries two apart never share a
-  // bank. With the FTQ full at one block per cycle, S2 writes entry i-2 while the update pointer
-  // reads entry i, and both go ahead in the same cycle.
+  // The low two index bits pick the bank and the others the row. With the FTQ full at one block
+  // per cycle, S2 writes entry i-2 or i-3 while the update pointer reads entry i, and both go
+  // ahead in the same cycle. Two banks by bit 1 lost every other update read at distance 3, which
+  // each S0 stall of a full FTQ brings about, and the commit backlog then kept the FTQ full.
   if (Entries % 4 != 0) begin : g_bank_check_entries
     $error("sq_ftq: the metadata banks need a multiple of four entries");
   end
@@ -470,19 +473,19 @@ module sq_ftq
   logic [BankAddrBits-1:0] s2_row;
   logic [BankAddrBits-1:0] update_row;
 
-  assign redirect_row = BankAddrBits'({redirect_idx[FtqIdxBits-1:2], redirect_idx[0]});
-  assign s2_row = BankAddrBits'({s2_idx_i[FtqIdxBits-1:2], s2_idx_i[0]});
-  assign update_row = BankAddrBits'({update_ptr_q.idx[FtqIdxBits-1:2], update_ptr_q.idx[0]});
+  assign redirect_row = BankAddrBits'(redirect_idx[FtqIdxBits-1:MetaBankBits]);
+  assign s2_row = BankAddrBits'(s2_idx_i[FtqIdxBits-1:MetaBankBits]);
+  assign update_row = BankAddrBits'(update_ptr_q.idx[FtqIdxBits-1:MetaBankBits]);
 
   logic update_pending;
   logic update_ptr_summary_valid;
   logic update_wanted;
   logic update_skip;
   logic update_read;
-  logic [1:0] bank_redirect;
-  logic [1:0] bank_s2;
-  logic [1:0] bank_update;
-  logic [1:0][MetaBits-1:0] bank_rdata;
+  logic [MetaBanks-1:0] bank_redirect;
+  logic [MetaBanks-1:0] bank_s2;
+  logic [MetaBanks-1:0] bank_update;
+  logic [MetaBanks-1:0][MetaBits-1:0] bank_rdata;
   logic update_out_valid_q;
 
   assign update_pending = (update_ptr_q != head_q);
@@ -490,15 +493,16 @@ module sq_ftq
   assign update_wanted = update_pending && update_ptr_summary_valid;
   assign update_skip = update_pending && !update_ptr_summary_valid;
 
-  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+  for (genvar bank = 0; bank < MetaBanks; bank++) begin : g_bank
     logic req;
     logic [BankAddrBits-1:0] addr;
 
-    assign bank_redirect[bank] = redirect_i.valid && (redirect_idx[1] == 1'(bank)) &&
-        !redirect_s2_same;
-    assign bank_s2[bank] = s2_valid_i && (s2_idx_i[1] == 1'(bank)) && !bank_redirect[bank];
-    assign bank_update[bank] = update_wanted && (update_ptr_q.idx[1] == 1'(bank)) &&
-        !bank_redirect[bank] && !bank_s2[bank];
+    assign bank_redirect[bank] = redirect_i.valid && !redirect_s2_same &&
+        (redirect_idx[MetaBankBits-1:0] == MetaBankBits'(bank));
+    assign bank_s2[bank] = s2_valid_i && !bank_redirect[bank] &&
+        (s2_idx_i[MetaBankBits-1:0] == MetaBankBits'(bank));
+    assign bank_update[bank] = update_wanted && !bank_redirect[bank] && !bank_s2[bank] &&
+        (update_ptr_q.idx[MetaBankBits-1:0] == MetaBankBits'(bank));
     assign req = bank_redirect[bank] || bank_s2[bank] || bank_update[bank];
 
     always_comb begin
@@ -526,7 +530,7 @@ module sq_ftq
   // when the redirect names the block that S2 writes now
   logic restore_valid_q;
   logic restore_from_s2_q;
-  logic restore_bank_q;
+  logic [MetaBankBits-1:0] restore_bank_q;
   sq_hist_bits_t restore_bits_q;
   sq_ras_act_t restore_act_q;
   sq_pred_meta_t restore_meta;
@@ -539,7 +543,7 @@ module sq_ftq
   always_ff @(posedge clk_i) begin
     if (redirect_i.valid) begin
       restore_from_s2_q <= redirect_s2_same;
-      restore_bank_q <= redirect_idx[1];
+      restore_bank_q <= redirect_idx[MetaBankBits-1:0];
       restore_bits_q <= redirect_bits;
       restore_act_q <= redirect_act;
     end
@@ -628,7 +632,7 @@ module sq_ftq
     end
     update_o.mispredict = fits(update_entry) && mispredict_q[update_entry];
     update_o.pred_slots = pred_load(update_pred).slots;
-    update_o.meta = bank_rdata[update_out_idx_q[1]];
+    update_o.meta = bank_rdata[update_out_idx_q[MetaBankBits-1:0]];
   end
 
   // PC read port. Only the index is registered: the arrays and the S0 PC are flops, and both
@@ -773,7 +777,7 @@ module sq_ftq
       {1'b0, pd_summary_i.cfi[1].offset} < (HwBits + 1)'(Halfwords))
   else $error("FTQ summary offset beyond the fetch packet");
 
-  for (genvar bank = 0; bank < 2; bank++) begin : g_bank_check
+  for (genvar bank = 0; bank < MetaBanks; bank++) begin : g_bank_check
     a_bank_one_user :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
         {bank_redirect[bank], bank_s2[bank], bank_update[bank]}
