@@ -361,6 +361,23 @@ module tb;
     end
   endfunction
 
+  // delivery_min_pct: the delivery window ran to its end and filled at least that share of the
+  // decode width
+  function automatic void bound_delivery();
+    int unsigned bound;
+    if (!$value$plusargs("delivery_min_pct=%d", bound)) return;
+    if (knobs.delivery_after == 0 || !u_backend.delivery_started ||
+        u_backend.cycle < u_backend.delivery_start + knobs.delivery_cycles) begin
+      sq_tb_error("delivery_min_pct: no complete delivery window was measured");
+      return;
+    end
+    if (100 * u_backend.delivery_count <
+        longint'(bound) * longint'(knobs.delivery_cycles) * DecodeWidth) begin
+      sq_tb_error($sformatf("delivery of %0d micro-ops in %0d cycles is below %0d %% of %0d",
+                            u_backend.delivery_count, knobs.delivery_cycles, bound, DecodeWidth));
+    end
+  endfunction
+
   // uopc_hit_min_pct: counters sampled when the delivery window opens, so that the share of
   // blocks served by the micro-op cache leaves out the warm-up
   int unsigned uopc_hit_min_pct;
@@ -510,6 +527,7 @@ module tb;
                  knobs.make_target, knobs.delivery_cycles);
       end
     end
+    bound_delivery();
     if (insns != 0) begin
       rtl_mpki = 1000.0 * real'(u_backend.mispredicts_cond) / real'(insns);
       ref_mpki = u_backend.ref_model.cond_mpki();
