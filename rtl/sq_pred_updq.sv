@@ -1,11 +1,12 @@
 // Commit-update queue of one banked predictor array.
 // Entries are kept in age order (slot 0 oldest, collapsing on removal). Every bank that the
 // prediction does not read takes its oldest ready entry, so updates to different banks retire in
-// parallel. An entry that has waited UpdMaxWait cycles raises aged_o, and the owner holds S0 so that
-// the entry finds its bank free, except in the cycle after a redirect, where the aged entry yields
-// its bank to the prediction and waits one more cycle. With Rmw set an entry reads its row, takes
-// the modified row from the array in the next cycle and writes it later. After reset the queue walks
-// every row once for the clearing sweep of the array, and drops the updates that arrive meanwhile.
+// parallel. An entry that has waited UpdMaxWait cycles raises aged_o, and the owner holds S0 so
+// that the entry finds its bank free, except in the cycle after a redirect, where the aged entry
+// yields its bank to the prediction and waits one more cycle. With Rmw set an entry reads its row,
+// takes the modified row from the array in the next cycle and writes it later. After reset the
+// queue walks every row once for the clearing sweep of the array, and drops the updates that
+// arrive meanwhile.
 module sq_pred_updq
   import sq_pkg::*;
 #(

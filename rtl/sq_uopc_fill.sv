@@ -191,8 +191,10 @@ module sq_uopc_fill
       shifted = rec_q;
       if (pop) keep[0] = 1'b0;
 
-      // The next block's first row went to the stub, so its own record goes too
-      if (load_stub && rec_q[1].idx == row_uop_i[0].ftq_idx) keep[1] = 1'b0;
+      // The next block's first row goes to the stub or passes while the stub is the oldest record,
+      // so that block's own record goes too
+      if (row_valid_i && head_live && head.stub && rec_q[1].idx == row_uop_i[0].ftq_idx)
+        keep[1] = 1'b0;
 
       // Compact, then append. A stub has no rows of its own and stays until the next block's first
       // row, so a third block can leave F2 meanwhile, and it is not installed.
