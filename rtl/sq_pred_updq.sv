@@ -120,9 +120,11 @@ module sq_pred_updq
 
   // Per-bank select: oldest ready entry when prediction leaves the bank free. Waits grow with age,
   // so an aged entry is always the oldest ready one of its bank. An aged entry on the bank that the
-  // prediction reads stays aged and goes in the next cycle.
+  // prediction reads stays aged and goes in the next cycle. The candidates come from flops, and
+  // the prediction's bank only gates them, because it arrives late from the index hash.
   logic [Banks-1:0][Depth-1:0] bank_aged;
   logic [Banks-1:0][Depth-1:0] bank_ready;
+  logic [Banks-1:0][Depth-1:0] cand;
   logic [Banks-1:0][Depth-1:0] pick;
   logic [Banks-1:0] pred_reads;
 
@@ -134,14 +136,15 @@ module sq_pred_updq
         bank_aged[bank][slot]  = aged[slot] && bank_q[slot] == BankBits'(bank);
         bank_ready[bank][slot] = ready[slot] && bank_q[slot] == BankBits'(bank);
       end
-      pick[bank] = '0;
+      cand[bank] = '0;
       found = 1'b0;
       for (int unsigned slot = 0; slot < Depth; slot++) begin
-        if (!found && bank_ready[bank][slot] && !pred_reads[bank]) begin
-          pick[bank][slot] = 1'b1;
+        if (!found && bank_ready[bank][slot]) begin
+          cand[bank][slot] = 1'b1;
           found = 1'b1;
         end
       end
+      pick[bank] = pred_reads[bank] ? '0 : cand[bank];
     end
   end
 
@@ -152,12 +155,12 @@ module sq_pred_updq
   always_comb begin
     picked = '0;
     for (int unsigned bank = 0; bank < Banks; bank++) begin
-      issue_valid_o[bank] = pick[bank] != '0;
+      issue_valid_o[bank] = cand[bank] != '0 && !pred_reads[bank];
       issue_write_o[bank] = !Rmw;
       issue_row_o[bank]   = '0;
       issue_data_o[bank]  = '0;
       for (int unsigned slot = 0; slot < Depth; slot++) begin
-        if (pick[bank][slot]) begin
+        if (cand[bank][slot]) begin
           issue_write_o[bank] = !Rmw || state_q[slot] == StateWrite;
           issue_row_o[bank]   = row_q[slot];
           issue_data_o[bank]  = data_q[slot];
@@ -185,67 +188,99 @@ module sq_pred_updq
   end
 
   // Next state: phase changes, removal with collapse, then push. The wait runs on through the
-  // read, so a read-modify-write that was aged at its read is aged again at its write.
-  logic [Depth-1:0] mod_valid;
-  entry_state_e [Depth-1:0] mod_state;
-  logic [Depth-1:0][WaitBits-1:0] mod_wait;
-  logic [Depth-1:0][DataBits-1:0] mod_data;
-  logic [SlotBits-1:0] kept;
-  logic [IdxBits-1:0] kept_idx;
+  // read, so a read-modify-write that was aged at its read is aged again at its write. It is built
+  // for every bank that prediction may read and for no read, and the prediction's bank selects one
+  // at the end, so that the index hash does not sit in front of the collapse.
+  typedef struct packed {
+    logic [Depth-1:0] valid;
+    entry_state_e [Depth-1:0] state;
+    logic [Depth-1:0][WaitBits-1:0] wait_count;
+    logic [Depth-1:0][BankBits-1:0] bank;
+    logic [Depth-1:0][RowBits-1:0] row;
+    logic [Depth-1:0][DataBits-1:0] data;
+    logic accept;
+  } next_t;
+
+  next_t [Banks:0] next_case;
+  next_t next_sel;
   logic push_accept;
 
   always_comb begin
-    mod_valid = valid_q;
-    mod_state = state_q;
-    mod_wait  = wait_q;
-    mod_data  = data_q;
-    for (int unsigned slot = 0; slot < Depth; slot++) begin
-      if (remove[slot]) begin
-        mod_valid[slot] = 1'b0;
-      end else if (picked[slot]) begin
-        mod_state[slot] = StateReading;
-      end else if (reading[slot]) begin
-        mod_state[slot] = StateWrite;
-        mod_data[slot]  = rmw_wdata_i[bank_q[slot]];
-      end
-      if (valid_q[slot] && wait_q[slot] != WaitBits'(MaxWait)) begin
-        mod_wait[slot] = wait_q[slot] + 1'b1;
-      end
-    end
+    for (int unsigned blocked = 0; blocked <= Banks; blocked++) begin
+      logic [Depth-1:0] case_picked;
+      logic [Depth-1:0] mod_valid;
+      entry_state_e [Depth-1:0] mod_state;
+      logic [Depth-1:0][WaitBits-1:0] mod_wait;
+      logic [Depth-1:0][DataBits-1:0] mod_data;
+      logic [SlotBits-1:0] kept;
+      logic [IdxBits-1:0] kept_idx;
 
-    // Survivors move down over the removed slots, keeping their order
-    valid_d = '0;
-    state_d = mod_state;
-    wait_d  = mod_wait;
-    bank_d  = bank_q;
-    row_d   = row_q;
-    data_d  = mod_data;
-    kept    = '0;
-    for (int unsigned slot = 0; slot < Depth; slot++) begin
-      if (mod_valid[slot]) begin
-        kept_idx = IdxBits'(kept);
-        valid_d[kept_idx] = 1'b1;
-        state_d[kept_idx] = mod_state[slot];
-        wait_d[kept_idx] = mod_wait[slot];
-        bank_d[kept_idx] = bank_q[slot];
-        row_d[kept_idx] = row_q[slot];
-        data_d[kept_idx] = mod_data[slot];
-        kept = kept + 1'b1;
+      case_picked = '0;
+      for (int unsigned bank = 0; bank < Banks; bank++) begin
+        if (bank != blocked) case_picked = case_picked | cand[bank];
       end
-    end
-    kept_idx = IdxBits'(kept);
 
-    // Push behind the survivors
-    push_accept = push_valid_i && !sweep_q && kept != SlotBits'(Depth);
-    if (push_accept) begin
-      valid_d[kept_idx] = 1'b1;
-      state_d[kept_idx] = Rmw ? StateRead : StateWrite;
-      wait_d[kept_idx]  = '0;
-      bank_d[kept_idx]  = push_bank_i;
-      row_d[kept_idx]   = push_row_i;
-      data_d[kept_idx]  = push_data_i;
+      mod_valid = valid_q;
+      mod_state = state_q;
+      mod_wait  = wait_q;
+      mod_data  = data_q;
+      for (int unsigned slot = 0; slot < Depth; slot++) begin
+        if (case_picked[slot] && (!Rmw || state_q[slot] == StateWrite)) begin
+          mod_valid[slot] = 1'b0;
+        end else if (case_picked[slot]) begin
+          mod_state[slot] = StateReading;
+        end else if (reading[slot]) begin
+          mod_state[slot] = StateWrite;
+          mod_data[slot]  = rmw_wdata_i[bank_q[slot]];
+        end
+        if (valid_q[slot] && wait_q[slot] != WaitBits'(MaxWait)) begin
+          mod_wait[slot] = wait_q[slot] + 1'b1;
+        end
+      end
+
+      // Survivors move down over the removed slots, keeping their order
+      next_case[blocked].valid = '0;
+      next_case[blocked].state = mod_state;
+      next_case[blocked].wait_count = mod_wait;
+      next_case[blocked].bank = bank_q;
+      next_case[blocked].row = row_q;
+      next_case[blocked].data = mod_data;
+      kept = '0;
+      for (int unsigned slot = 0; slot < Depth; slot++) begin
+        if (mod_valid[slot]) begin
+          kept_idx = IdxBits'(kept);
+          next_case[blocked].valid[kept_idx] = 1'b1;
+          next_case[blocked].state[kept_idx] = mod_state[slot];
+          next_case[blocked].wait_count[kept_idx] = mod_wait[slot];
+          next_case[blocked].bank[kept_idx] = bank_q[slot];
+          next_case[blocked].row[kept_idx] = row_q[slot];
+          next_case[blocked].data[kept_idx] = mod_data[slot];
+          kept = kept + 1'b1;
+        end
+      end
+      kept_idx = IdxBits'(kept);
+
+      // Push behind the survivors
+      next_case[blocked].accept = push_valid_i && !sweep_q && kept != SlotBits'(Depth);
+      if (next_case[blocked].accept) begin
+        next_case[blocked].valid[kept_idx] = 1'b1;
+        next_case[blocked].state[kept_idx] = Rmw ? StateRead : StateWrite;
+        next_case[blocked].wait_count[kept_idx] = '0;
+        next_case[blocked].bank[kept_idx] = push_bank_i;
+        next_case[blocked].row[kept_idx] = push_row_i;
+        next_case[blocked].data[kept_idx] = push_data_i;
+      end
     end
   end
+
+  assign next_sel = pred_valid_i ? next_case[pred_bank_i] : next_case[Banks];
+  assign push_accept = next_sel.accept;
+  assign valid_d = next_sel.valid;
+  assign state_d = next_sel.state;
+  assign wait_d = next_sel.wait_count;
+  assign bank_d = next_sel.bank;
+  assign row_d = next_sel.row;
+  assign data_d = next_sel.data;
 
   assign push_drop_o = push_valid_i && !push_accept;
 
