@@ -347,8 +347,11 @@ RTL already handled is marked so, and its fix is the specification's wording.
      - An aged update holds S0 in the cycle after a back-end redirect, so the target reaches F0 a
        cycle late and the micro-op cache penalty is 5 (limit 4).
      - medium
-     - None yet; listed in the known issues.
-     - ``uop_extend`` (KNOWN, bound 4, worst 5)
+     - S0 never holds in the cycle after a redirect. An aged update on the bank that the target
+       reads waits one more cycle, which the redirect cycle, with no prediction read, makes
+       possible.
+     - ``uop_extend`` and its small row (bound 4, worst 4); update-queue and BPU unit tests;
+       proof ``a_updq_wait_bound``
    * - R31
      - Stale resends of a bimodal update whose bucket changed go through aged holds in a
        one-packet loop, and can cost delivery.
@@ -370,3 +373,13 @@ RTL already handled is marked so, and its fix is the specification's wording.
      - None needed: each queue drops the updates that arrive while its array's sweep runs and
        issues nothing else then.
      - update-queue unit test (every push during the sweep dropped); proof ``a_updq_sweep``
+   * - R34
+     - A back-end redirect to a 32-bit instruction whose first half is the last halfword of a packet
+       targets a block with no micro-op, which is never installed, so the instruction comes with
+       the next block after 7 cycles (8 in the large build, limit 4).
+     - medium
+     - Such a block is installed as a stub line that carries the instruction, taken from the next
+       block's first row and invalidated with either cache line it draws from. After a stub hit
+       the next block starts one halfword later. An edge CFI is left out and stays in the known
+       issues.
+     - ``uop_stub`` and its small row (bound 4, ``stub_hit``); micro-op cache unit test

@@ -17,16 +17,14 @@ Targets
 The figures are those of the README's tables, measured by ``make test`` unless named. Each of the
 targets below has had two rounds of work, and the figures are the best measured.
 
-- Redirect penalty on a micro-op cache hit: median 4 and at most 5 cycles on ``penalty``, 7 on
-  ``penalty_small`` (limit 4). The row ``uop_extend`` bounds it at 4 and fails (KNOWN) with a
-  maximum of 5. Two causes were seen. An update that reaches its eighth cycle of waiting in the
-  cycle after a back-end redirect holds S0 for that cycle, so the target enters S0 and F0 one cycle
-  late (both design reviews of this round found the same case). In the small build, a target at the
-  last halfword of a packet that holds only the first half of a 32-bit instruction is a block
-  without a micro-op, which is never installed, so its instruction comes with the next block once
-  the pending half has settled in F2. The first cause would be removed by letting an aged update
-  wait one more cycle when it meets the cycle after a back-end redirect. That changes the update
-  queues' wait bound, which the formal proof of the queue states, and is not done.
+- Redirect penalty on a micro-op cache hit: at most 4 cycles on ``penalty``, ``uop_extend`` and
+  ``uop_stub`` in both builds, and at most 7 on ``penalty_small`` (limit 4). The remaining case is
+  a target at a 32-bit branch whose first half is the last halfword of a packet (the loop branch at
+  0x8000_008e of ``databranch`` in the small build). A block that holds only such a first half gets
+  a stub line only when the instruction is not a CFI, because the predictors see an edge CFI at
+  slot offset 0 of the next block, and delivering it with the stub's block would leave it outside
+  every prediction. So that target still takes the instruction-cache path, and the branch comes
+  with the next block once the pending half has settled in F2.
 - Redirect penalty on an instruction-cache hit: met on the ``penalty`` rows (at most 6 and 7,
   limit 8). Other rows reach 10 (``dispatch``, ``ind_on``, ``ind_off``), which has not been
   analysed, and the rows with ITLB misses (``events``, ``sv39``) reach 17 and 18, because the
