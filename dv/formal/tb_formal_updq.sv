@@ -76,7 +76,8 @@ module tb_formal_updq;
       redirect = rst_n && $urandom_range(99) < 10;
       #1;
       pred_valid = rst_n && !redirect && (after_redirect || !aged) && $urandom_range(99) < 80;
-      pred_bank  = 1'($urandom);
+      // Reads stay on bank 0 in the first half of each run, so that updates there age
+      pred_bank  = (cycle % 200 < 100) ? 1'b0 : 1'($urandom);
       if (aged) aged_cycles++;
       if (aged && pred_valid) yield_cycles++;
       if (push_valid) pushes++;
