@@ -945,7 +945,7 @@ A block that starts at halfword H-1 of its packet and holds only the first half 
 instruction has no micro-op of its own. Such a block is the target of a redirect or a taken branch
 to the edge instruction, and without a line it would take the instruction-cache path, after which
 the instruction comes with the next block once the pending half has settled in F2. That misses the
-redirect budget by three cycles. So we install such a block, which we call a stub, with the edge
+redirect budget by three cycles in the small build and four in the large. So we install such a block, which we call a stub, with the edge
 instruction in its line. The line holds one micro-op at offset H-1 with a length of two halfwords,
 and no trailing first half. A hit on it delivers the edge instruction with the stub's own FTQ index,
 in cycle 4 after a back-end redirect like any other hit.
@@ -955,11 +955,11 @@ leaves a record like any other block. When the first row of the next FTQ block l
 first micro-op is the edge micro-op at offset -1, that micro-op goes into the fill buffer as the
 stub's line, with its offset changed to H-1, and the next block's own fill is dropped. Because a
 stub has no rows, a third block can leave F2 while the stub and the next block still hold both
-records, and that block is not installed. A stub is
-not installed when its next packet lies in another page, when an allocation is reported in the
-cycle it leaves F2, or when the edge instruction is a branch or jump. A CFI is left out because the
-predictors see it at slot offset 0 of the next block, and a back-end redirect for it names that
-block.
+records, and that block is not installed. A stub is not installed when its next packet lies in
+another page, when an allocation is reported in the cycle it leaves F2, or when the edge
+instruction is a branch or jump. A CFI is left out because the predictors see it at slot offset 0
+of the next block, and a back-end redirect for it names that block. A target at such a CFI still
+takes the instruction-cache path.
 
 After a hit on a stub line, the pending state says that the half is pending and already served. The
 next block, when it starts at the following packet base with the next FTQ index, enters F2 and the
