@@ -12,7 +12,7 @@ BUILDS := large small
 SRAM_MODELS := dv/models/sram/sq_sram_model.sv $(filter-out dv/models/sram/sq_sram_model.sv,$(wildcard dv/models/sram/*.sv))
 LINT_WAIVERS := $(RTL_DIR)/lint/waivers.vlt
 
-.PHONY: all lint elab synth test unit top coverage formal mutants gate ref-mpki
+.PHONY: all lint elab synth test unit top coverage formal mutants gate ref-mpki pnr
 all: lint elab test
 
 include tools/tools.mk
@@ -32,6 +32,10 @@ synth: $(addprefix tool-synth-,$(BUILDS))
 
 # Gate-level test: synthesized netlists run top-level rows from unknown values
 gate: tool-gate
+
+# Synthesis, placement and routing of each build at both corners, the report check and the
+# equivalence of the routed netlist with the RTL. It runs outside CI and takes a while.
+pnr: tool-pnr
 
 # Unit tests (Verilator), one line per test in dv/unit/tests.list
 unit:

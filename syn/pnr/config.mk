@@ -1,0 +1,33 @@
+# Layout of one Squall-IFU build on ASAP7 with the stock flow. The make rule gives DESIGN_NAME
+# (sq_ifu_large or sq_ifu_small) and the synthesized netlist as SYNTH_NETLIST_FILES.
+export PLATFORM = asap7
+export DESIGN_NAME ?= sq_ifu_small
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+export SDC_FILE = $(dir $(DESIGN_CONFIG))sq_ifu_pnr.sdc
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+
+# Macros
+SQ_MACRO_DIR = $(PLATFORM_DIR)/lib/NLDM
+export ADDITIONAL_LEFS = $(sort $(wildcard $(PLATFORM_DIR)/lef/fakeram*.lef))
+export ADDITIONAL_LIBS = $(sort $(wildcard $(SQ_MACRO_DIR)/fakeram*.lib))
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.55
+
+# Timing repair
+export HOLD_SLACK_MARGIN ?= 10
+export SETUP_SLACK_MARGIN ?= 0
+
+# Per-corner slack and routed-net counts for the report checker
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))final_checks.tcl
