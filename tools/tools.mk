@@ -88,3 +88,4 @@ tool-formal-sim:
 	    [ $$passed -gt 0 ] && exit $$status; exit 1; }
 
 include tools/gate.mk
+include tools/pnr.mk
