@@ -75,7 +75,8 @@ def design_area(text):
 
 def count_cells(text):
     # Instances of the routed netlist, which leaves out fill and tap cells
-    return len(re.findall(r"^\s*[A-Za-z_][A-Za-z0-9_]*\s+\\?\S+\s*\($", text, re.MULTILINE))
+    pattern = r"^\s*[A-Za-z_]\w*\s+(?:\\\S+\s+|[A-Za-z_][\w$]*\s*)\(\s*(?:\.|$)"
+    return len(re.findall(pattern, text, re.MULTILINE))
 
 
 def main():

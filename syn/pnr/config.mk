@@ -26,8 +26,10 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 
 # Timing repair
-export HOLD_SLACK_MARGIN ?= 10
-export SETUP_SLACK_MARGIN ?= 0
+# Repair aims past zero because detailed routing took about 35 ps of hold slack and 65 ps of setup
+# slack from the figures that the repair saw after global routing.
+export HOLD_SLACK_MARGIN ?= 60
+export SETUP_SLACK_MARGIN ?= 60
 
 # Per-corner slack and routed-net counts for the report checker
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))final_checks.tcl
