@@ -56,7 +56,7 @@ tool-pnr-eq-%:
 		-o $(PNR_DIR)/$*/eq/in/ref.v -F $(RTL_DIR)/sq_ifu.f \
 		> $(PNR_DIR)/$*/eq/ref.log 2>&1 || { tail -20 $(PNR_DIR)/$*/eq/ref.log; exit 1; }
 	cp $(PNR_DIR)/$*/flow/results/asap7/sq_ifu_$*/base/6_final.v $(PNR_DIR)/$*/eq/in/net.v
-	cp -r $(PNR_DIR)/$*/syn/stages $(PNR_DIR)/$*/eq/in/stages
+	cp -rl $(PNR_DIR)/$*/syn/stages $(PNR_DIR)/$*/eq/in/stages
 	@{ echo "input_paths:"; \
 	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	   echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
