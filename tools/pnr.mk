@@ -13,8 +13,12 @@ EQCHECK_BUDGET_S ?= 3600
 tool-pnr:
 	@status=0; \
 	for build in $(PNR_BUILDS); do \
-	    $(MAKE) --no-print-directory tool-pnr-synth-$$build tool-pnr-flow-$$build \
-	        tool-pnr-check-$$build tool-pnr-eq-$$build || status=1; \
+	    if $(MAKE) --no-print-directory tool-pnr-synth-$$build tool-pnr-flow-$$build; then \
+	        $(MAKE) --no-print-directory tool-pnr-check-$$build || status=1; \
+	        $(MAKE) --no-print-directory tool-pnr-eq-$$build || status=1; \
+	    else \
+	        echo "FAIL sq_ifu_$$build: no layout"; status=1; \
+	    fi; \
 	done; \
 	exit $$status
 
