@@ -11,9 +11,8 @@ export CORNER = WC
 export CORNERS = WC BC
 
 # Macros
-SQ_MACRO_DIR = $(PLATFORM_DIR)/lib/NLDM
 export ADDITIONAL_LEFS = $(sort $(wildcard $(PLATFORM_DIR)/lef/fakeram*.lef))
-export ADDITIONAL_LIBS = $(sort $(wildcard $(SQ_MACRO_DIR)/fakeram*.lib))
+export ADDITIONAL_LIBS = $(sort $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram*.lib))
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
@@ -26,8 +25,8 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 
 # Timing repair
-# Repair aims past zero because detailed routing took about 35 ps of hold slack and 65 ps of setup
-# slack from the figures that the repair saw after global routing.
+# Repair aims 60 ps past zero because, in the first layouts, detailed routing took 30 to 35 ps of
+# hold slack and about 65 ps of setup slack from what the repair saw after global routing.
 export HOLD_SLACK_MARGIN ?= 60
 export SETUP_SLACK_MARGIN ?= 60
 
