@@ -227,8 +227,12 @@ Review of the predictor plan
      - Several iterations of a block that missed the BTB commit before the first write lands, and
        each picks a victim way, so one set holds the block twice.
      - medium
-     - None yet; listed in the known issues.
-     - none
+     - Every BTB update reads its set and writes the way that holds the block's tag with a valid
+       slot, else the hit way or a pseudo-random victim. Updates of one set stay in order in the
+       queue, so a later miss of the same block finds the earlier one's write.
+     - ``btb_repeat`` and its small row (122 and 126 second copies before the fix); the BTB copy
+       check of every top-level row; ``btb_large``, ``btb_small``; the assertion that a lookup
+       matches at most one way
    * - R17
      - A TAGE or indirect table whose bank an update took looks free at allocation, and the
        allocation overwrites the trained entry that would have been the provider.
@@ -383,3 +387,122 @@ RTL already handled is marked so, and its fix is the specification's wording.
        the next block starts one halfword later. An edge CFI is left out and stays in the known
        issues.
      - ``uop_stub`` and its small row (bound 4, ``stub_hit``); micro-op cache unit test
+
+Review of the allocation change
+-------------------------------
+
+The direction predictor now allocates in every free table above the provider and gives table 0 a
+history of 4 bits. Before the RTL was changed, a reviewer who had no part in the change worked cases
+through the changed specification and the reference model: the fold update and the checkpoint of
+the shorter history, the restore on every redirect kind, and the update path (both slots of one
+block allocating in one row, the useful check at the read, a full queue in one table, the periodic
+useful clear and the no-change filter). The history unit tests and two top-level rows were run with
+table 0 at 4 bits, and with it at 3 bits as a control. The cases that held are not listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 7 30 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - A2
+     - The history unit reads a window of four leaving bits below the pointer, and one cycle can
+       add four bits. With a history of 3 bits one leaving bit is written in the same cycle, and
+       the history test fails. Nothing stated that 4 is the shortest length the RTL supports.
+     - note
+     - The history unit refuses at elaboration a table history shorter than four bits.
+     - ``hist_large``, ``hist_small``; ``make lint`` and ``make elab``
+   * - A6
+     - Both slots of one block allocate in one row of one table, so the row's single write changes
+       both slots, while the text said that the write keeps the other slot as read. The model's
+       self-test had no such case.
+     - note
+     - The text says that a slot the update does not change is kept as read.
+     - ``ref_model``; TAGE unit tests
+   * - A13
+     - The TAGE unit stopped at the first free table and asserted one allocation per slot, so the
+       assertion would fire on the first allocation in two tables.
+     - medium
+     - The allocation takes the mask of free tables above the provider, and the assertion checks
+       that a slot allocates only in free tables above its provider.
+     - ``tage_large``, ``tage_small``; the ``sort`` rows
+   * - A14
+     - With TAGE disabled at prediction, a mispredicted update clears useful bits. The model
+       cleared row 0 of every table, the RTL the block's own hashed row, and the text named no
+       row. This predates the change and matters only if the TAGE enable changes during a run.
+     - note
+     - None yet; listed in the known issues.
+     - ``tage_off`` rows (enable fixed for the run)
+
+Faults found during closure
+---------------------------
+
+The rows below are faults that the tests and the limit checks of this round found in the RTL,
+each with the test that failed before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 7 30 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R35
+     - A back-end redirect to the last halfword of a packet with a pending first half. The next
+       block missed the micro-op cache but waited in F1 for the F2 register to empty, was still in
+       F1 when S2 overrode it, and was fetched again, so the first micro-op came after 10 cycles
+       (limit 8 on an instruction-cache hit).
+     - high
+     - A block that misses the micro-op cache leaves F1 without waiting. Only a hit waits.
+     - ``dispatch``, ``ind_on``, ``ind_off`` and their small rows (worst 10 before, 7 after); the
+       penalty check of every row
+   * - R36
+     - With the FTQ full, every S0 stall put the S2 metadata write three entries behind the commit
+       read, and with two metadata banks chosen by index bit 1 the write took the read's bank every
+       other cycle. Committed blocks waited for their update, the FTQ stayed full and fetch ran dry
+       (``loop_matmul_small`` 86.7 %).
+     - high
+     - Four metadata banks chosen by the two low index bits. This doubles the metadata macros
+       (known issues).
+     - the ten delivery rows with ``+delivery_min_pct=90``; ``ftq_large``, ``ftq_small``
+   * - R37
+     - A bimodal update meets a full queue and is dropped, so an alternating branch sees two equal
+       outcomes in a row and its P bit flips for good. Every history context of the branch then
+       allocates TAGE entries that defer to the wrong base (three times in one ``threebr`` run).
+     - medium
+     - Two holding registers in front of the bimodal queue. An update is dropped only when the
+       queue and both registers are full.
+     - ``bim_large``, ``bim_small`` (a full queue and registers give exactly one drop); the
+       ``threebr`` rows (bimodal drops 20 before, 0 after)
+   * - R38
+     - Several instances of one branch and history mispredict while in flight together, and each
+       later allocation rewrites the entry that the first one made, resetting its counter.
+     - medium
+     - An allocation that finds its own tag in the slot trains that entry instead.
+     - ``tage_large``, ``tage_small``; the ``recurse`` rows
+   * - R39
+     - The TAGE drop signal followed the prediction hash through the queue's pick and collapse out
+       of the module, and ``sq_tage`` synthesized alone missed 2,100 ps by 49 ps.
+     - low
+     - The drop leaves from a flop and UPDATE_DROP counts it one cycle later, once per update.
+     - TAGE and BPU unit tests; synthesis of ``sq_tage`` alone
+   * - R40
+     - The prediction's bank, hashed from the late restored history, gated the update queue's
+       pick, removal and collapse in the same cycle, which was the latest path of ``sq_tage``.
+     - low
+     - Each bank's oldest ready update is picked from flops, and the queue's next state is built
+       for every bank that prediction may read and chosen by the prediction's bank at the end.
+     - update-queue unit tests and proofs (``make formal``)
+   * - R41
+     - In the first layouts the port delays counted from the ideal clock, while every register
+       behind the ports sat on the clock tree, so every input register missed hold by the tree's
+       insertion delay (-520 ps on 12,238 endpoints).
+     - high
+     - The layout constraints count port delays from a virtual clock that carries the insertion
+       delay (500 ps), with the reason in the constraint file.
+     - ``make pnr`` (hold slack per corner in the report check)
