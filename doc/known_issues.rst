@@ -1,15 +1,11 @@
 Known issues
 ============
 
-Each line names a missing feature, a missed target, a failing test or a weakness that a review or
-a probe found, with its reason. None of them fails ``make test``. A top-level row that fails for a
-reason given here carries ``+known_issue`` in ``dv/tests/list`` and is reported as KNOWN.
-
-Features not built yet
-----------------------
-
-- ``make pnr``, the equivalence check of routed netlists and the gate-level test from X have not
-  been run. The timing figure is the synthesis tool's estimate (``make synth``).
+Each line names a missed target, a failing test or a weakness that a review or a probe found, with
+its reason. None of them fails ``make test``. A top-level row that misses a limit for a reason
+given here names that limit in its ``+known_miss`` knob in ``dv/tests/list`` and is reported as
+KNOWN, while its other checks still fail it. No feature of the first release is missing, and no
+data corruption or hang is known.
 
 Targets
 -------
@@ -17,50 +13,56 @@ Targets
 The figures are those of the README's tables, measured by ``make test`` unless named. Each of the
 targets below has had two rounds of work, and the figures are the best measured.
 
-- Redirect penalty on a micro-op cache hit: at most 4 cycles on ``penalty``, ``uop_extend`` and
-  ``uop_stub`` in both builds, and at most 7 on ``penalty_small`` (limit 4). The remaining case is
-  a target at a 32-bit branch whose first half is the last halfword of a packet (the loop branch at
-  0x8000_008e of ``databranch`` in the small build). A block that holds only such a first half gets
-  a stub line only when the instruction is not a CFI, because the predictors see an edge CFI at
-  slot offset 0 of the next block, and delivering it with the stub's block would leave it outside
-  every prediction. So that target still takes the instruction-cache path, and the branch comes
-  with the next block once the pending half has settled in F2.
-- Redirect penalty on an instruction-cache hit: met on the ``penalty`` rows (at most 6 and 7,
-  limit 8). Other rows reach 10 (``dispatch``, ``ind_on``, ``ind_off``), which has not been
-  analysed, and the rows with ITLB misses (``events``, ``sv39``) reach 17 and 18, because the
-  testbench counts a target that missed the ITLB as an instruction-cache hit.
-- Delivery of at least 90 % of the decode width from the micro-op cache is met by ``loop_rvc``,
-  ``loop_full``, ``loop_saxpy`` and ``loop_crc`` in both builds and by ``loop_matmul`` in the
-  large build (91.3 %), and missed by ``loop_matmul_small`` (86.3 %) although its blocks average
-  4.3 micro-ops. The loss has not been analysed; the second design review shows how resent updates
-  of a loop exit can take S0 holds (below). The rows measure with a back end that commits every
-  cycle.
-- Conditional MPKI at most 5 % above the reference model, measured with allocation in every free
-  table above the provider and a 4-bit table 0 in both the design and the model, is met on
-  ``sort``, ``treewalk``, ``deeprec`` and ``bigloop`` in both builds and on ``recurse_small``,
-  ``dispatch_small`` and ``bankloop_small``. It is missed on ``recurse`` (1.16 times the
-  reference), ``threebr`` (1.65, and 1.38 small), ``databranch`` (1.07 and 1.12), ``bytecode``
-  (1.21 and 1.14), ``dispatch`` (1.16), ``bankloop`` (1.33), ``interp`` (1.20 in both builds) and
-  ``twosite`` (2.00 and 1.43). On ``interp``, ``twosite``, ``dispatch`` and ``bankloop`` the design
-  mispredicts 6, 14, 20 and 65 times against the model's 5, 7, 17 and 49, so a few mispredicts
-  decide the ratio. The reference model predicts each block with every older update applied,
-  while the design predicts about 48 blocks ahead of commit. A branch that mispredicts for want of
-  an entry therefore mispredicts again in every instance predicted before the first update lands.
-  On ``threebr`` the model's 48 remaining mispredicts are all such cold ones, and the design's
-  79 are the same ones repeated. Two losses of the design were removed. A dropped bimodal update
-  flipped the P bit of ``threebr``'s alternating branch at ``0x86`` three times in one run, each
-  flip followed by a burst of TAGE allocations, and the bimodal queue now has two holding registers
-  in front (bimodal drops on ``threebr`` 20 to 0, ``treewalk`` 1,639 to 355, ``sort`` 294 to 77,
-  ``recurse`` 317 to 117). An allocation that meets the entry an earlier instance of the same
-  branch and history allocated now trains it instead of writing it again.
-- At most 0.7 times the gshare of equal storage is met on ``sort`` (0.688 and 0.698),
+- Redirect penalty on a micro-op cache hit (limit 4): met on every back-end redirect of 110 of the
+  115 rows, including ``penalty``, ``uop_extend`` and ``uop_stub`` in both builds, which reach at
+  most 4. Single redirects reach 5 on ``uop_falsehit``, ``uop_raskind`` and
+  ``backpressure_small`` and 8 on ``sort_small`` and ``databranch_small``. These were not traced
+  to a cause. A target at a 32-bit branch whose first half is the last halfword of a packet gets
+  no micro-op cache line, because the predictors see such a branch at slot offset 0 of the next
+  block, so it always takes the instruction-cache path (``penalty_small`` reaches 7 there, within
+  the instruction-cache limit).
+- Redirect penalty on an instruction-cache hit with an ITLB hit (limit 8): met on every back-end
+  redirect of every row except ``backpressure_small``, where three targets take up to 19 cycles
+  while the FTQ holds 31 blocks that the slow back end has not committed. Targets that needed a
+  TLB request or a refill, or found the FTQ full, have no limit and are reported separately (up to
+  50 cycles on ``sv39``).
+- Delivery of at least 90 % of the decode width is met on every delivery row in both builds (lowest
+  ``loop_crc`` at 96.5 % and ``loop_matmul_small`` at 96.8 %). The row ``uop_quiet``, which
+  bounds pre-decode redirects and carries no delivery bound, delivers 89.6 % in the large build;
+  its loss has not been analysed.
+- Conditional MPKI at most 5 % above the reference model is met on ``sort``, ``deeprec``,
+  ``bigloop`` and ``dispatch_small`` in both builds where they exist, and on ``treewalk_small`` and
+  ``bankloop_small``, and missed on ``recurse`` (1.15 and 1.05 times the reference), ``threebr``
+  (1.63 and 1.38), ``databranch`` (1.07 and 1.11), ``bytecode`` (1.21 and 1.15), ``dispatch``
+  (1.29), ``treewalk`` (1.07), ``bankloop`` (1.33), ``interp`` (1.20 in both builds) and
+  ``twosite`` (2.14 and 1.57). The reference model predicts each block with every older update
+  applied, while the design predicts about 48 blocks ahead of commit, so a branch that mispredicts
+  for want of an entry mispredicts again in every instance predicted before the first update
+  lands. On ``threebr`` the model's 48 remaining mispredicts are all such cold ones, and the
+  design's 78 are the same ones repeated. A slow back end makes the lag larger (``uop_falsehit``,
+  which commits at 10 %, reaches 49.7 against the model's 3.5; it carries no MPKI limit). On
+  ``interp``, ``twosite`` and ``dispatch`` a few mispredicts decide the ratio (6, 15 and 22
+  against 5, 7 and 17). Two losses were removed in this round: a dropped bimodal update that flipped
+  the P bit of an alternating branch (design review R37) and repeated allocations of one branch
+  and history in flight together (R38).
+- At most 0.7 times the gshare of equal storage is met on ``sort`` (0.683 and 0.696),
   ``recurse``, ``treewalk``, ``interp``, ``twosite``, ``bytecode`` and ``dispatch`` in both builds,
-  and missed on ``threebr`` (1.36 and 1.14) and ``bankloop`` (1.67 and 1.08), where the reference
-  model misses it too (0.83 in both builds, and 1.26 and 1.05). ``databranch``, ``deeprec`` and
-  ``bigloop`` follow random data and carry no gshare ratio.
-- ``.ci/run`` took 1,298 s (about 22 minutes) on this machine, within the half hour that CI aims
-  at once coverage and formal are in, but above the ten minutes of the first landings. The rows run
-  once, instrumented for coverage.
+  and missed on ``threebr`` (1.35 and 1.14) and ``bankloop`` (1.67 and 1.08). The reference model
+  misses it there too (0.83 in both builds, and 1.26 and 1.05), and no direction predictor that
+  keeps its state per branch can meet it. In ``bankloop`` 32 branches are each taken for the first
+  time in their loop's second pass, so such a predictor mispredicts at least 32 times against a
+  limit of 27. In ``threebr`` every remaining mispredict is a first visit to a history pattern, and
+  a TAGE with unbounded tables of the same lengths over the same base still mispredicts 44 times
+  against a limit of 40.6. The alternatives studied in the reference model are listed in the
+  specification's direction-predictor section.
+- Layout of the large build (``make pnr``): worst setup slack -66.1 ps at the WC corner
+  (-50.9 ps in the first of two runs), on the path from ``redirect_valid_i`` through 52 cell levels
+  of the micro-op queue's squash and head refill to ``head_uop_q``, and worst hold slack -20.9 ps
+  at the BC corner on output ports. The output hold figure is pessimistic, because the port clock
+  carries the WC insertion delay at both corners. The small build meets every layout check.
+- ``.ci/run`` took 1,298 s (about 22 minutes) on this machine in the last measured run, within the
+  half hour that CI aims at once coverage and formal are in, but above the ten minutes of the first
+  landings. The rows run once, instrumented for coverage.
 - The plan's flop line for history buffer, folds, return stack and checkpoint copies is 1.5 Kbit
   in the small build; the design uses 1,537 bits plus 49 for S2's return-stack action. The build's
   total stays under its 24 Kbit limit.
@@ -68,22 +70,25 @@ targets below has had two rounds of work, and the figures are the best measured.
 Weaknesses
 ----------
 
-- Several iterations of a block that missed the BTB can commit before the first BTB write lands,
-  and each picks a victim way, so one set can hold the block twice (predictor review R16).
+- The FTQ metadata has four banks chosen by the two low index bits (design review R36), which
+  doubles its macros to 32 per build, because a bank of 12 or 24 rows takes the same 32-row
+  macros. A one-entry buffer for the S2 write (about 330 flops) would avoid that, with a bypass on
+  the restore path, and was not tried.
 - The indirect predictor hashes only the conditional-branch history, so a dispatch loop whose
   history stays constant (``interp``) cannot be told apart: its indirect jumps mispredict at
   38 per 1,000 instructions in the design and in the reference model.
 - A bimodal update of a branch whose bucket saw a counted update since its read is sent again
   even when it changes nothing. In a loop whose exit is counted, the inner blocks predicted before
   the exit's write lands are all resent, and in a one-packet loop they go through aged holds of S0.
-  The holding registers in front of the bimodal queue took the drops down (``treewalk`` 355 of
-  59,069 updates), and they are reported, not bounded.
+  The holding registers in front of the bimodal queue took the drops down, and they are reported,
+  not bounded.
+- With TAGE disabled at prediction, a mispredicted update clears useful bits: the reference model
+  clears row 0 of every table, the design the block's own hashed row, and the specification names
+  no row (allocation review A14). It matters only if the TAGE enable changes during a run, which no
+  test does.
 - A pre-decode redirect is also raised when only the history bits or the return-stack action of a
   block are wrong. With every predictor off (``nopred``) every block with a conditional branch is
   redirected this way.
-- No test bounds the pre-decode redirects that a micro-op cache hit raises when only its history
-  bits differ, so a fault that adds such redirects (mutant M033, waived) changes only performance
-  and goes unseen.
 - The boot block is allocated in the second cycle after reset, because S0 takes the boot PC from a
   flop that loads it in the first cycle.
 - The ``loop_one`` rows require an aged update to hold S0, but nothing bounds their mispredicts, so
@@ -93,12 +98,18 @@ Weaknesses
 - The enable rows (``ras_off``, ``ind_off``) require that at least 70 % of the returns or indirect
   jumps whose target changed mispredict, not every one, because the BTB learns a target only at
   commit and some returns still find the target they need.
-- The prediction's TAGE index, hashed from the late restored history, still selects which banks
-  the update queues may use, and the queue's pick, removal and collapse follow it in the same
-  cycle. Synthesized alone at the slow corner, ``sq_tage`` meets 2,500 ps and 2,100 ps by the
-  synthesis estimate, and this is its latest path at 2,500 ps. The drop that used to follow it out
-  of the module, which missed 2,100 ps by 49 ps, now leaves from a flop. Removing the path needs
-  the queue to take the prediction's bank only as a last gate.
+- ``sq_tage`` synthesized alone met 2,500 ps and 2,100 ps by the synthesis estimate, with the
+  prediction's bank still gating the update queue's collapse. The queue now takes that bank only
+  as a last select (design review R40); ``sq_tage`` alone was not timed again after that change.
+- Timing before layout comes from the synthesis estimate and from the static timing of the
+  synthesized netlist with an ideal clock and ideal wires (``make synth``). That netlist has pins
+  over the 320 ps slew limit on nets to SRAM macro pins and on the reset, which layout repairs.
+- The gate-level test (``make gate``) runs the synthesized netlist, not the routed one, without
+  timing, on one row per build. It leaves out the checkers bound into the design's units (history,
+  return stack, quiet predictor, micro-op cache inclusion, update-queue counts and corner-case
+  counters), so a row with ``+cover=``, ``+uopc_penalty_max``, ``+uopc_hit_wait_max`` or
+  ``+bim_drop_check`` cannot run on a netlist, and the redirect penalty is not split by class
+  there. The MPKI figures are measured at the ports and are still printed.
 - The testbench sees squashes inside the design only through the order of FTQ indices on the
   micro-op port; that every FTQ entry is committed or squashed exactly once is checked by the
   FTQ's own scoreboard assertion, and by a proof bounded at 13 cycles (``make formal``).

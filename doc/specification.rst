@@ -228,6 +228,13 @@ replacing each other there and never reach a longer history, and a branch that n
 history takes one mispredict per table to get there. Table 0 takes only the newest 4 bits, so
 that a branch whose outcome follows the last few branches is learned from few patterns.
 
+Other changes were run in the reference model (``make ref-mpki``) and not taken. A pseudo-random
+skip of the first free table also ends the thrash of two branches in one slot, but costs
+``threebr`` and ``sort`` in the small build. Allocating in exactly two tables thrashes ``bankloop``
+in the large build. The branch offset in the tag, path bits of taken CFIs in the index, a longer
+table 1 (which the indirect predictor shares) and a stronger counter on allocation gained nothing
+on the programs that miss the gshare ratio, or lost on others.
+
 When both slots of a block move the use-alternate counter, slot 0 moves it first. A table that
 made no read for a prediction (TAGE disabled, or the sweep running) has no provider and no free
 entry in the metadata.

@@ -56,45 +56,66 @@ cycle (four in the small build) to the back end.
   (`sw/sq_ifu_regs.h`).
 - Two builds: `sq_ifu_large` (32-byte fetch, 8 micro-ops) and `sq_ifu_small` (16-byte fetch, 4).
 
+## Release
+
+This is release 1.0: every unit of the requirements is in the RTL of both builds, the layout,
+equivalence and gate-level runs have been made, and no data corruption, hang or missing feature is
+known. Targets that are still missed after two rounds of work are listed with their best figures
+in `doc/known_issues.rst`: conditional MPKI within 5 % of the reference model on nine programs,
+0.7 times the gshare on `threebr` and `bankloop` (which the reference model misses too), single
+redirects over the penalty limits on five rows, and the layout timing of the large build.
+
 ## Measured results
 
-Figures come from the `MEASURE` lines of `make test` and from `make synth`. Misses are explained in
-`doc/known_issues.rst`.
+Figures come from the `MEASURE` lines of `make test`, from `make synth`, `make pnr` and
+`make gate`. Misses are explained in `doc/known_issues.rst`.
 
 | figure | large | small | limit | measured by |
 |---|---|---|---|---|
-| flops outside SRAM macros | 28.9 Kbit (29,606 bits) | 17.1 Kbit (17,543 bits) | 48 / 24 Kbit | `make synth` |
-| setup slack at 2.5 ns, slow corner (synthesis estimate) | +72 ps | +59 ps | 0 | `make synth` |
-| redirect penalty on a micro-op cache hit, `penalty` rows (min, median, max) | 4, 4, 5 | 4, 4, 7 | 4 | `make test` |
-| redirect penalty on an instruction-cache hit, `penalty` rows | 4, 4, 6 | 4, 4, 7 | 8 | `make test` |
+| flops outside SRAM macros | 29.2 Kbit (29,948 bits) | 17.3 Kbit (17,756 bits) | 48 / 24 Kbit | `make synth` |
+| setup slack at 2.5 ns, slow corner (synthesis estimate) | +14 ps | +7 ps | 0 | `make synth` |
+| setup slack at 2.5 ns, slow corner (static timing of the synthesized netlist, ideal clock and wires) | +133.6 ps | +76.6 ps | 0 | `make synth` |
+| layout, whole build: worst setup slack WC / BC | -66.1 / +542.1 ps | +133.6 / +571.9 ps | 0 | `make pnr` |
+| layout: worst hold slack WC / BC | +106.1 / -20.9 ps | +95.7 / +7.8 ps | 0 | `make pnr` |
+| layout: unrouted nets, router DRC violations | 0, 0 | 0, 0 | 0 | `make pnr` |
+| layout: area of cells and macros, cells after routing | 106,910 µm², 353,572 | 48,403 µm², 166,612 | none | `make pnr` |
+| routed netlist equal to the RTL | proved | proved | proved | `make pnr` |
+| gate-level test from X, `uop_falsehit` rows | pass, 13,243 cycles | pass, 5,913 cycles | pass | `make gate` |
+| redirect penalty on a micro-op cache hit, `penalty` rows (min, median, max) | 4, 4, 4 | 4, 4, 4 | 4 | `make test` |
+| redirect penalty on an instruction-cache hit with an ITLB hit, `penalty` rows | 4, 4, 6 | 4, 4, 7 | 8 | `make test` |
+| top-level rows whose every back-end redirect meets both penalty limits | 57 of 59 | 53 of 56 | all | `make test` |
 | delivery over 10,000 cycles: `loop_rvc`, `loop_full` | 100.0, 96.9 % | 100.0, 96.9 % | 90 % | `make test` |
-| delivery: `loop_saxpy`, `loop_crc`, `loop_matmul` (C, -O2) | 92.4, 95.2, 91.3 % | 97.5, 98.9, 86.3 % | 90 % | `make test` |
-| demand misses per 1,000 instructions, `bigloop`, prefetch on / off | 108.8 / 249.4 | 79.9 / 265.6 | none | `make test` |
+| delivery: `loop_saxpy`, `loop_crc`, `loop_matmul` (C, -O2) | 98.8, 96.5, 97.4 % | 97.5, 99.1, 96.8 % | 90 % | `make test` |
+| demand misses per 1,000 instructions, `bigloop`, prefetch on / off | 109.5 / 250.9 | 75.8 / 264.3 | none | `make test` |
 | bimodal update drops, `bankloop` rows | 0 of 42,009 | 0 of 49,506 | 0 | `make test` |
 
+The layout figures come from two runs of the flow's steps, one build at a time, with the settings
+now in `syn/pnr/`; `make pnr` chains the same steps.
+
 Conditional mispredicts per 1,000 instructions (`make test`). The limits are at most 5 % above the
-reference model and at most 0.7 times the gshare of equal storage; the known-issues list names the
-programs that miss them. Programs whose branches follow random data are reported but do not carry
-the gshare ratio.
+reference model and at most 0.7 times the gshare of equal storage. Programs whose branches follow
+random data are reported and checked against the model, but do not carry the gshare ratio.
+`make ref-mpki` prints the reference model's and the gshare's figures from the committed traces
+alone, in seconds.
 
 | program | large: design, reference, gshare | small: design, reference, gshare | carries the gshare ratio |
 |---|---|---|---|
-| `sort` | 35.18, 34.04, 49.38 | 34.75, 33.94, 47.55 | yes |
+| `sort` | 33.74, 32.96, 49.38 | 33.11, 32.80, 47.55 | yes |
 | `interp` | 0.04, 0.03, 0.12 | 0.04, 0.03, 0.11 | yes |
-| `recurse` | 2.31, 2.42, 2.99 | 2.08, 1.96, 2.93 | yes |
-| `databranch` | 48.03, 46.29, 58.33 | 59.58, 56.88, 63.26 | no (random data) |
-| `twosite` | 0.15, 0.07, 0.40 | 0.11, 0.07, 0.38 | yes |
-| `threebr` | 1.70, 0.80, 0.97 | 1.20, 13.22, 0.97 | yes |
-| `bytecode` | 0.27, 0.21, 4.01 | 0.26, 1.66, 5.44 | yes |
-| `treewalk` | 5.98, 5.76, 29.61 | 19.86, 18.85, 39.39 | yes |
-| `deeprec` | 40.84, 40.17, 49.92 | 40.61, 40.31, 47.69 | no (random data) |
-| `dispatch` | 0.04, 0.04, 2.41 | 0.04, 0.04, 2.41 | yes |
-| `bigloop` | 82.81, 82.71, 82.60 | 82.74, 82.71, 82.89 | no (random data) |
-| `bankloop` | 0.37, 0.27, 0.22 | 0.25, 8.69, 0.22 | yes |
+| `recurse` | 1.86, 1.61, 2.99 | 1.83, 1.75, 2.93 | yes |
+| `databranch` | 29.66, 27.62, 58.33 | 41.44, 37.47, 63.26 | no (random data) |
+| `twosite` | 0.16, 0.08, 0.40 | 0.12, 0.08, 0.38 | yes |
+| `threebr` | 1.30, 0.80, 0.97 | 1.10, 0.80, 0.97 | yes |
+| `bytecode` | 0.25, 0.20, 4.01 | 0.24, 0.21, 5.44 | yes |
+| `treewalk` | 5.02, 4.70, 29.61 | 5.22, 4.99, 39.39 | yes |
+| `deeprec` | 40.73, 40.89, 49.93 | 41.18, 40.88, 47.69 | no (random data) |
+| `dispatch` | 0.04, 0.03, 2.41 | 0.03, 0.03, 2.41 | yes |
+| `bigloop` | 82.43, 82.71, 82.60 | 82.74, 82.71, 82.89 | no (random data) |
+| `bankloop` | 0.37, 0.28, 0.22 | 0.24, 0.23, 0.22 | yes |
 
 Return and indirect-jump target mispredicts per 1,000 instructions, design and reference model
-(`make test`): `recurse` returns 1.27 and 0.63 large, 1.05 and 0.63 small; `deeprec` returns 4.35
-and 3.79 large, 7.52 and 7.19 small; `dispatch` indirect jumps 8.43 and 8.43 large, 10.95 and
+(`make test`): `recurse` returns 1.15 and 0.63 large, 1.06 and 0.63 small; `deeprec` returns 4.33
+and 3.79 large, 7.54 and 7.19 small; `dispatch` indirect jumps 8.43 and 8.43 large, 11.04 and
 15.58 small; `interp` indirect jumps 38.1 and 38.2 large, 38.3 and 38.3 small.
 
 ## Building and testing
@@ -109,24 +130,49 @@ make elab     # the synthesis tool reads both builds: no latch, loop, undriven o
 make test     # unit tests, top-level list under Verilator, tagged rows under the team simulator
 make coverage # line and branch coverage of rtl/ and the corner cases, from make test's runs
 make formal   # proofs of the update queue, MSHRs, return stack and FTQ order, and their benches
-make synth    # full-size synthesis and flop count
 make mutants  # the mutant table, each row on a copy of the tree
+make synth    # full-size synthesis, flop count per unit and static timing of the netlist
+make ref-mpki # reference model and gshare MPKI from the committed traces alone
+make gate     # both builds synthesized, one top-level row each on the netlist, from X
+make pnr      # layout of both builds at both corners, report check, equivalence with the RTL
 ```
 
-`make test` closes with one line, `N passed, N failed, N known to fail`. A row tagged
-`+known_issue` in `dv/tests/list` fails for a reason given in the known issues, is reported as
-KNOWN and does not fail the run. Every row of `dv/tests/list` runs under Verilator, whose
-instrumented runs give the line and branch coverage of `make coverage` (99.9 % of lines and
-99.7 % of branches, target 90 %, with the exclusions and their reasons in `dv/cov/`). The rows
-tagged `+team_sim` also run under the team simulator. They hold at least one row of every program
-and of both builds, and the run fails when a program of the list has none. A row's `+cover=` knob
-names the corner cases of the requirements that the row must reach, and every run prints its
-corner-case counters on a `MEASURE corner cases` line. `make formal` proves properties of four
-units at small sizes and runs each property as a concurrent assertion in both simulators;
-`dv/formal/README.rst` says what is proved, at which depth, and what is not. `make mutants`
-applies each deliberate one-line fault of `dv/mutants/table.tsv` to a copy of the tree and runs
-the test named for it; 29 of its 30 rows are caught, and M033 is waived with its reason in the
-table. The team's tools and their versions are described in `tools/README.rst`.
+`.ci/run` runs the first six. `make synth`, `make gate` and `make pnr` run outside CI; the last
+takes about 9 minutes for the small build and 36 for the large on two threads.
+
+`make test` closes with one line, `N passed, N failed, N known to fail`. Every top-level row checks
+the delivered stream against the ISA simulator's trace, the return stack and history against the
+reference model, and every back-end redirect against the penalty limits of its class (micro-op
+cache hit, instruction-cache hit with an ITLB hit, or neither, which has no limit). A row's
+`+known_miss=` knob names the limits that it misses for a reason given in the known issues; such a
+miss is reported as KNOWN and does not fail the run, while every other check of the row still
+does. Every row of `dv/tests/list` runs under Verilator, whose instrumented runs give the line and
+branch coverage of `make coverage` (target 90 %, with the exclusions and their reasons in
+`dv/cov/`). The rows tagged `+team_sim` also run under the team simulator. They hold at least one
+row of every program and of both builds, and the run fails when a program of the list has none. A
+row's `+cover=` knob names the corner cases of the requirements that the row must reach, and every
+run prints its corner-case counters on a `MEASURE corner cases` line. `make formal` proves
+properties of four units at small sizes and runs each property as a concurrent assertion in both
+simulators; `dv/formal/README.rst` says what is proved, at which depth, and what is not.
+`make mutants` applies each deliberate one-line fault of `dv/mutants/table.tsv` to a copy of the
+tree and runs the test named for it; every one of its 30 rows is caught.
+
+`make gate` synthesizes both builds and runs one top-level row on each netlist under the team
+simulator, in four states from unknown values, with the ASAP7 cell models and the SRAM macro
+models and without timing. A netlist runs the testbench files of `dv/gate.f`, which leave out the
+checkers bound into the design's units, because a flat netlist has no units. Every check that
+reads only the ports stays, and every run also checks that each handshake output is low in reset
+and never unknown after it, that a payload offered with a valid is known, and that the control
+registers and every counter read a known reset value.
+
+`make pnr` synthesizes each build, places and routes it whole with the stock OpenROAD flow scripts
+on ASAP7 at 2.5 ns at the WC and BC corners, checks the flow's reports and proves the routed
+netlist equal to the RTL. Both builds are past 40,000 cells, but each finished whole, so neither
+was cut down or split. The settings are in `syn/pnr/`. The layout constraints source
+`syn/sq_ifu.sdc`, time the reset's recovery and removal, and count port delays from a virtual clock
+that carries the clock tree's insertion delay. `syn/pnr/check_reports.py` fails on a missing or
+unparsed report, an unrouted net, a router DRC marker or a negative slack at either corner. The
+team's tools, their versions and the tool behind each step are described in `tools/README.rst`.
 
 ## Layout
 
@@ -136,5 +182,5 @@ table. The team's tools and their versions are described in `tools/README.rst`.
   (`dv/unit`), test programs (`dv/tests/cases`), SRAM macro models, the coverage report
   (`dv/cov`), the formal harnesses (`dv/formal`) and the mutant scripts.
 - `doc/`: the specification, the interface, the design review and the known issues.
-- `syn/`: timing constraints. `tools/`: the rules that call the team's tools. `sw/`: the register
-  header.
+- `syn/`: timing constraints, the static timing script and the layout settings (`syn/pnr/`).
+  `tools/`: the rules that call the team's tools. `sw/`: the register header.
