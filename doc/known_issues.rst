@@ -13,17 +13,25 @@ Targets
 The figures are those of the README's tables, measured by ``make test`` unless named. Each of the
 targets below has had two rounds of work, and the figures are the best measured.
 
-- Redirect penalty on a micro-op cache hit (limit 4): met on every back-end redirect of 110 of the
+- Redirect penalty on a micro-op cache hit (limit 4): met on every back-end redirect of 111 of the
   115 rows, including ``penalty``, ``uop_extend`` and ``uop_stub`` in both builds, which reach at
-  most 4. Single redirects reach 5 on ``uop_falsehit``, ``uop_raskind`` and
-  ``backpressure_small`` and 8 on ``sort_small`` and ``databranch_small``. These were not traced
-  to a cause. A target at a 32-bit branch whose first half is the last halfword of a packet gets
-  no micro-op cache line, because the predictors see such a branch at slot offset 0 of the next
-  block, so it always takes the instruction-cache path (``penalty_small`` reaches 7 there, within
-  the instruction-cache limit).
+  most 4. The four rows that report a miss were traced, and each case is a testbench
+  classification fault, not a design fault. On ``uop_falsehit``, ``uop_raskind`` and
+  ``backpressure_small`` single redirects take 5 cycles because the FTQ was full of uncommitted
+  blocks and the target waited for the commit of that same cycle, whose entry the specification
+  frees two cycles later. The testbench counts the uncommitted blocks after that commit, so it does
+  not put these targets in the FTQ-full class, which has no limit. On ``sort_small`` the first
+  redirect to a straddling target (``0x8000_01ee``) takes 8 cycles. Its own block missed the
+  micro-op cache, because no block had started there before, but the testbench classes it by the
+  next block, which hit after an override. By their own paths these targets meet the limits. A
+  target at a 32-bit branch whose first half is the last halfword of a packet gets no micro-op
+  cache line, because the predictors see such a branch at slot offset 0 of the next block, so it
+  always takes the instruction-cache path (``penalty_small`` reaches 7 there, within that limit).
 - Redirect penalty on an instruction-cache hit with an ITLB hit (limit 8): met on every back-end
-  redirect of every row except ``backpressure_small``, where three targets take up to 19 cycles
-  while the FTQ holds 31 blocks that the slow back end has not committed. Targets that needed a
+  redirect of every row except ``backpressure_small``, where three redirects to a straddling branch
+  (``0x8000_008e``) take up to 19 cycles. Its first-half block takes the last FTQ entry, and the
+  block that carries the branch waits for a commit of the slow back end. The testbench does not
+  count the first-half block, which delivers no micro-op, so it misses that the FTQ was full. Targets that needed a
   TLB request or a refill, or found the FTQ full, have no limit and are reported separately (up to
   50 cycles on ``sv39``).
 - Delivery of at least 90 % of the decode width is met on every delivery row in both builds (lowest

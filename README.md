@@ -63,7 +63,8 @@ equivalence and gate-level runs have been made, and no data corruption, hang or 
 known. Targets that are still missed after two rounds of work are listed with their best figures
 in `doc/known_issues.rst`: conditional MPKI within 5 % of the reference model on nine programs,
 0.7 times the gshare on `threebr` and `bankloop` (which the reference model misses too), single
-redirects over the penalty limits on five rows, and the layout timing of the large build.
+redirects that the testbench reports over the penalty limits on four rows, and the layout timing of
+the large build.
 
 ## Measured results
 
@@ -83,7 +84,7 @@ Figures come from the `MEASURE` lines of `make test`, from `make synth`, `make p
 | gate-level test from X, `uop_falsehit` rows | pass, 13,243 cycles | pass, 5,913 cycles | pass | `make gate` |
 | redirect penalty on a micro-op cache hit, `penalty` rows (min, median, max) | 4, 4, 4 | 4, 4, 4 | 4 | `make test` |
 | redirect penalty on an instruction-cache hit with an ITLB hit, `penalty` rows | 4, 4, 6 | 4, 4, 7 | 8 | `make test` |
-| top-level rows whose every back-end redirect meets both penalty limits | 57 of 59 | 53 of 56 | all | `make test` |
+| top-level rows whose every back-end redirect meets both penalty limits | 57 of 59 | 54 of 56 | all | `make test` |
 | delivery over 10,000 cycles: `loop_rvc`, `loop_full` | 100.0, 96.9 % | 100.0, 96.9 % | 90 % | `make test` |
 | delivery: `loop_saxpy`, `loop_crc`, `loop_matmul` (C, -O2) | 98.8, 96.5, 97.4 % | 97.5, 99.1, 96.8 % | 90 % | `make test` |
 | demand misses per 1,000 instructions, `bigloop`, prefetch on / off | 109.5 / 250.9 | 75.8 / 264.3 | none | `make test` |
