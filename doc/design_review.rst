@@ -506,15 +506,3 @@ each with the test that failed before the fix.
      - The layout constraints count port delays from a virtual clock that carries the insertion
        delay (500 ps), with the reason in the constraint file.
      - ``make pnr`` (hold slack per corner in the report check)
-   * - R42
-     - In the layout of the large build the back-end redirect reached the micro-op queue's head row
-       through 52 cell levels (age subtractions, a count of survivors over every entry and the head
-       refill) and missed setup by -66.1 ps at the WC corner.
-     - medium
-     - Each entry's age against the redirect is a direct compare by side of the FTQ head, the
-       survivor count is the distance to the first killed entry, and the head lane selects are
-       prepared from flops for each set of staying held blocks, with the redirect choosing among
-       them. Before layout the slack from ``redirect_valid_i`` to the head row rose from 291.5 ps
-       (42 stages) to 394.6 ps (34 stages). Assertions compare the new per-lane logic with the
-       counted forms.
-     - ``uopq_large``, ``uopq_small``; every top-level row; ``make synth``

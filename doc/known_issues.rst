@@ -67,7 +67,10 @@ targets below has had two rounds of work, and the figures are the best measured.
   (-50.9 ps in the first of two runs), on the path from ``redirect_valid_i`` through 52 cell levels
   of the micro-op queue's squash and head refill to ``head_uop_q``, and worst hold slack -20.9 ps
   at the BC corner on output ports. The output hold figure is pessimistic, because the port clock
-  carries the WC insertion delay at both corners. The small build meets every layout check.
+  carries the WC insertion delay at both corners. The small build meets every layout check. A third
+  attempt restructured the micro-op queue's redirect path, which gained 103 ps on that path before
+  layout, but the assertion that checks its new age compare against the FTQ's fails under the team
+  simulator, so it was not taken.
 - ``.ci/run`` took 1,298 s (about 22 minutes) on this machine in the last measured run, within the
   half hour that CI aims at once coverage and formal are in, but above the ten minutes of the first
   landings. The rows run once, instrumented for coverage.
