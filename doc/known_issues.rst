@@ -63,6 +63,8 @@ targets below has had two rounds of work, and the figures are the best measured.
   a TAGE with unbounded tables of the same lengths over the same base still mispredicts 44 times
   against a limit of 40.6. The alternatives studied in the reference model are listed in the
   specification's direction-predictor section.
+- Layout and equivalence (``make pnr``) were run on the RTL before the last predictor, micro-op
+  cache and FTQ changes of this release, and not again since, so their figures describe that RTL.
 - Layout of the large build (``make pnr``): worst setup slack -66.1 ps at the WC corner
   (-50.9 ps in the first of two runs), on the path from ``redirect_valid_i`` through 52 cell levels
   of the micro-op queue's squash and head refill to ``head_uop_q``, and worst hold slack -20.9 ps

@@ -81,7 +81,7 @@ Figures come from the `MEASURE` lines of `make test`, from `make synth`, `make p
 | layout: unrouted nets, router DRC violations | 0, 0 | 0, 0 | 0 | `make pnr` |
 | layout: area of cells and macros, cells after routing | 106,910 µm², 353,572 | 48,403 µm², 166,612 | none | `make pnr` |
 | routed netlist equal to the RTL | proved | proved | proved | `make pnr` |
-| gate-level test from X, `uop_falsehit` rows | pass, 13,243 cycles | pass, 5,913 cycles | pass | `make gate` |
+| gate-level test from X, `uop_falsehit` rows | pass, 13,191 cycles | pass, 5,552 cycles | pass | `make gate` |
 | redirect penalty on a micro-op cache hit, `penalty` rows (min, median, max) | 4, 4, 4 | 4, 4, 4 | 4 | `make test` |
 | redirect penalty on an instruction-cache hit with an ITLB hit, `penalty` rows | 4, 4, 6 | 4, 4, 7 | 8 | `make test` |
 | top-level rows whose every back-end redirect meets both penalty limits | 57 of 59 | 54 of 56 | all | `make test` |
@@ -91,7 +91,8 @@ Figures come from the `MEASURE` lines of `make test`, from `make synth`, `make p
 | bimodal update drops, `bankloop` rows | 0 of 42,009 | 0 of 49,506 | 0 | `make test` |
 
 The layout figures come from two runs of the flow's steps, one build at a time, with the settings
-now in `syn/pnr/`; `make pnr` chains the same steps.
+now in `syn/pnr/`; `make pnr` chains the same steps. They were measured on the RTL before the last
+predictor, micro-op cache and FTQ changes of this release, and have not been measured again since.
 
 Conditional mispredicts per 1,000 instructions (`make test`). The limits are at most 5 % above the
 reference model and at most 0.7 times the gshare of equal storage. Programs whose branches follow
