@@ -73,9 +73,9 @@ targets below has had two rounds of work, and the figures are the best measured.
   attempt restructured the micro-op queue's redirect path, which gained 103 ps on that path before
   layout, but the assertion that checks its new age compare against the FTQ's fails under the team
   simulator, so it was not taken.
-- ``.ci/run`` took 1,298 s (about 22 minutes) on this machine in the last measured run, within the
-  half hour that CI aims at once coverage and formal are in, but above the ten minutes of the first
-  landings. The rows run once, instrumented for coverage.
+- ``.ci/run`` was not timed as a whole in this round. On a machine busy with other runs, lint to
+  formal took about 25 minutes and the mutants 561 s, above the half hour that CI aims at. The rows
+  run once, instrumented for coverage.
 - The plan's flop line for history buffer, folds, return stack and checkpoint copies is 1.5 Kbit
   in the small build; the design uses 1,537 bits plus 49 for S2's return-stack action. The build's
   total stays under its 24 Kbit limit.
