@@ -8,6 +8,7 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+AREA_GROUPS = {"macros": "macro", "cells": "standard-cell", "physical": "tap and filler"}
 
 
 class ReportError(Exception):
@@ -24,6 +25,7 @@ def parse_final_checks(text):
     slacks = {}
     nets = None
     unrouted_names = []
+    areas = {}
     for line in text.splitlines():
         words = line.split()
         if not words:
@@ -40,6 +42,11 @@ def parse_final_checks(text):
             nets = (int(words[1]), int(words[3]))
         elif words[0] == "unrouted" and len(words) == 2:
             unrouted_names.append(words[1])
+        elif words[0] == "area" and len(words) == 4 and words[1] in AREA_GROUPS:
+            try:
+                areas[words[1]] = (int(words[2]), float(words[3]))
+            except ValueError:
+                raise ReportError(f"unparsed area line: {line}")
         else:
             raise ReportError(f"unparsed line in the final checks: {line}")
     for corner in CORNERS:
@@ -50,7 +57,19 @@ def parse_final_checks(text):
         raise ReportError("no routed-net count in the final checks")
     if nets[0] == 0:
         raise ReportError("the final checks found no signal nets")
-    return slacks, nets, unrouted_names
+    for group in AREA_GROUPS:
+        if group not in areas:
+            raise ReportError(f"no {AREA_GROUPS[group]} area in the final checks")
+    if areas["cells"][0] == 0:
+        raise ReportError("the final checks found no standard cells")
+    return slacks, nets, unrouted_names, areas
+
+
+def synthesis_macros(text):
+    found = re.findall(r"^build \S+: (\d+) SRAM macros, ([0-9.]+) um\^2", text, re.MULTILINE)
+    if not found:
+        raise ReportError("no macro count in the synthesis area report")
+    return int(found[-1][0])
 
 
 def count_drc(text):
@@ -85,6 +104,8 @@ def main():
     parser.add_argument("--flow", required=True, type=Path, help="WORK_HOME of the run")
     parser.add_argument("--variant", default="base")
     parser.add_argument("--platform", default="asap7")
+    parser.add_argument("--synth-area", type=Path,
+                        help="area report of the synthesized netlist, whose macro count must match")
     args = parser.parse_args()
 
     tail = Path(args.platform) / args.design / args.variant
@@ -94,17 +115,26 @@ def main():
     failures = []
 
     try:
-        slacks, nets, unrouted_names = parse_final_checks(read(reports / "6_final_checks.rpt"))
+        slacks, nets, unrouted_names, areas = parse_final_checks(
+            read(reports / "6_final_checks.rpt"))
         drc_markers = count_drc(read(reports / "5_route_drc.rpt"))
         drc_logged = route_log_violations(read(logs / "5_2_route.log"))
         area, utilization = design_area(read(logs / "6_report.log"))
         cells = count_cells(read(results / "6_final.v"))
+        synth_macros = synthesis_macros(read(args.synth_area)) if args.synth_area else None
     except ReportError as error:
         print(f"FAIL {args.design}: {error}")
         return 1
 
     print(f"{args.design}: design area {area:.1f} um^2 at {utilization:.1f} % utilization, "
           f"{cells} cells in the routed netlist")
+    count, area = areas["macros"]
+    print(f"{args.design}: {count} SRAM macros, {area:.1f} um^2 of macro footprint")
+    count, area = areas["cells"]
+    print(f"{args.design}: standard-cell area {area:.1f} um^2 in {count} cells, "
+          f"{areas['physical'][1]:.1f} um^2 more in {areas['physical'][0]} taps and fillers")
+    if synth_macros is not None and synth_macros != areas["macros"][0]:
+        failures.append(f"{areas['macros'][0]} macros after layout, {synth_macros} from synthesis")
     for corner in CORNERS:
         for check in CHECKS:
             value, endpoint = slacks[(corner, check)]

@@ -1,4 +1,4 @@
-# Slack per corner and routed nets, read by check_reports.py
+# Slack per corner, routed nets and area, read by check_reports.py
 set checks_file [file join $::env(REPORTS_DIR) 6_final_checks.rpt]
 set checks [open $checks_file w]
 
@@ -36,5 +36,29 @@ foreach net [$block getNets] {
   }
 }
 puts $checks "nets $signal_nets unrouted $unrouted_nets"
+
+# Macro and cell area of the final layout
+set dbu [$block getDbUnitsPerMicron]
+foreach group {macros cells physical} {
+  set group_count($group) 0
+  set group_area($group) 0
+}
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set type [$master getType]
+  if { [$master isBlock] } {
+    set group macros
+  } elseif { [$master isFiller] || $type eq "CORE_WELLTAP" || [string match ENDCAP* $type] } {
+    set group physical
+  } else {
+    set group cells
+  }
+  incr group_count($group)
+  incr group_area($group) [expr { [$master getWidth] * [$master getHeight] }]
+}
+foreach group {macros cells physical} {
+  puts $checks [format "area %s %d %.1f" $group $group_count($group) \
+    [expr { double($group_area($group)) / $dbu / $dbu }]]
+}
 
 close $checks
