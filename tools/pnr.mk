@@ -1,5 +1,5 @@
-# Layout rules: gatesyn netlist with stages, the stock flow under laypnr, the report check and
-# eqcheck of the routed netlist against the RTL. Included by tools.mk.
+# Layout rules: gatesyn netlist with stages and its area, the stock flow under laypnr, the report
+# check and eqcheck of the routed netlist against the RTL. Included by tools.mk.
 
 LAYPNR ?= /usr/local/bin/laypnr
 EQCHECK ?= eqcheck
@@ -32,6 +32,7 @@ tool-pnr-synth-%:
 		-o $(PNR_DIR)/$*/syn/sq_ifu_$*.v -F $(RTL_DIR)/sq_ifu.f \
 		> $(PNR_DIR)/$*/syn/synth.log 2>&1 || { tail -40 $(PNR_DIR)/$*/syn/synth.log; exit 1; }
 	@grep -E 'FLOW-040' $(PNR_DIR)/$*/syn/synth.log
+	@$(call area-report,$*,$(PNR_DIR)/$*/syn,make pnr)
 
 # Stock flow to the final report; the timing of every step goes to flow.log
 tool-pnr-flow-%:
@@ -46,7 +47,8 @@ tool-pnr-flow-%:
 
 tool-pnr-check-%:
 	$(PYTHON) syn/pnr/check_reports.py --design sq_ifu_$* \
-		--flow $(PNR_DIR)/$*/flow --variant base > $(PNR_DIR)/$*/check.txt; \
+		--flow $(PNR_DIR)/$*/flow --variant base --synth-area $(PNR_DIR)/$*/syn/area.txt \
+		> $(PNR_DIR)/$*/check.txt; \
 	status=$$?; cat $(PNR_DIR)/$*/check.txt; exit $$status
 
 # Routed netlist against the RTL; eqcheck wants its inputs one folder below its working folder

@@ -19,6 +19,15 @@ GATESYN_DONT_USE := --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-us
 # that the static timer sees the loads of the macro address and data nets.
 GATESYN_FIGURES := --figures 'pin_trees 16'
 
+# Macro and cell area of a netlist, in total and per unit, which must add up to the area of
+# gatesyn's summary line. $(call area-report,BUILD,FOLDER,COMMAND) reads sq_ifu_BUILD.v and
+# synth.log in FOLDER and writes area.txt there.
+area-report = area=$$(sed -nE 's/.*\[FLOW-040\] .* area ([0-9.]+);.*/\1/p' $(2)/synth.log); \
+	if [ -z "$$area" ]; then echo "area: no area in $(2)/synth.log" >&2; exit 1; fi; \
+	$(PYTHON) syn/area_report.py --build $(1) --netlist $(2)/sq_ifu_$(1).v --source "$(3)" \
+		--cell-lib $(ASAP7_CELL_LIBS) --macro-lib $(ASAP7_MACRO_LIBS) --expect-total $$area \
+		> $(2)/area.txt; status=$$?; cat $(2)/area.txt; exit $$status
+
 # elab: the whole design is read and built; latches, combinational loops, undriven and
 # multiply driven nets are refused. The macro models are trusted stand-ins for the library cells.
 .PHONY: tool-elab-%
@@ -31,9 +40,10 @@ tool-elab-%:
 	@grep -E '^(ERROR|Warning)' $(BUILD_DIR)/elab/$*/lint.log || true
 	@tools/check_elab.sh $(BUILD_DIR)/elab/$*/lint.log
 
-# synth: full-size synthesis at the slow corner; the register count is the flop figure. The
-# netlist is then timed by the static timer against the same constraints. Both run before
-# placement, which the constraints are told by PRE_LAYOUT_TIMING.
+# synth: full-size synthesis at the slow corner; the register count is the flop figure, and the
+# netlist gives the macro and cell area per unit. The netlist is then timed by the static timer
+# against the same constraints. Both run before placement, which the constraints are told by
+# PRE_LAYOUT_TIMING.
 .PHONY: tool-synth-%
 tool-synth-%:
 	@mkdir -p $(BUILD_DIR)/syn/$*
@@ -45,6 +55,7 @@ tool-synth-%:
 	@tools/flop_report.sh $(BUILD_DIR)/syn/$*/synth.log $* $(BUILD_DIR)/syn/$*/sq_ifu_$*.v \
 		> $(BUILD_DIR)/syn/$*/flops.txt
 	@cat $(BUILD_DIR)/syn/$*/flops.txt
+	@$(call area-report,$*,$(BUILD_DIR)/syn/$*,make synth)
 	@PRE_LAYOUT_TIMING=1 STA_LIBS="$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)" \
 		STA_NETLIST=$(BUILD_DIR)/syn/$*/sq_ifu_$*.v STA_TOP=sq_ifu_$* STA_SDC=syn/sq_ifu.sdc \
 		STA_PATHS=$(STA_PATHS) \
