@@ -81,6 +81,8 @@ Figures come from the `MEASURE` lines of `make test`, from `make synth`, `make p
 |---|---|---|---|---|
 | flops outside SRAM macros | 32.8 Kbit (33,537 bits) | 19.5 Kbit (19,969 bits) | 48 / 24 Kbit | `make synth` |
 | flops that the loop predictor and corrector add | 2,949 bits | 1,768 bits | 3,072 / 2,048 bits | `make synth` |
+| SRAM macros from synthesis: count, area | 502, 59,396.7 µm² | 290, 26,427.8 µm² | none | `make synth` |
+| standard-cell area from synthesis | 43,917.4 µm² | 22,902.8 µm² | none | `make synth` |
 | setup slack at 2.5 ns, slow corner (synthesis estimate) | -8 ps | +44 ps | 0 | `make synth` |
 | setup slack at 2.5 ns, slow corner (static timing of the synthesized netlist, ideal clock and wires) | +137.6 ps | +175.6 ps | 0 | `make synth` |
 | layout, whole build: worst setup slack WC / BC | -66.1 / +542.1 ps | +133.6 / +571.9 ps | 0 | `make pnr` |
@@ -103,6 +105,53 @@ The line for the loop predictor and corrector compares the RTL with the two adde
 1.0's (see the known issues). The layout and gate-level figures come from release 1.0's RTL, with
 the settings then in `syn/pnr/`, and have not been measured on this RTL. The large build's one layout in this
 round, on an earlier RTL of the round, is described in the known issues.
+
+The area figures of synthesis are Liberty areas of the synthesized netlist. `make synth` prints the
+SRAM macros by name with their count and area, and the standard-cell area in total and per unit.
+A unit is an instance below the core, split as the flop count splits them, and `u_ifu` is the
+core's own logic. Flops and macros belong to the unit of their instance path. The netlist is flat,
+so every other cell is given to the unit that most of its loads belong to, or, if it drives only
+output ports, to the unit of most of its drivers. Logic that one unit computes for another is thus
+counted in the unit that reads it. The area report fails when its total differs from the area that
+synthesis gives, or when the units do not add up to it. The area rows and the two tables below
+come from a `make synth` run on an RTL that may differ slightly from this one. Each line of the
+area report gives one row, so a new run refreshes them.
+
+| SRAM macro | large: count, area | small: count, area |
+|---|---|---|
+| `fakeram7_256x256` | 8, 22,015.1 µm² | none |
+| `fakeram7_256x32` | 24, 8,255.6 µm² | 32, 11,007.5 µm² |
+| `fakeram7_64x21` | 160, 9,029.6 µm² | none |
+| `fakeram7_64x25` | 232, 15,586.9 µm² | 48, 3,224.9 µm² |
+| `fakeram_32x46` | 18, 1,112.6 µm² | 102, 6,304.6 µm² |
+| `fakeram_64x20` | 28, 1,504.9 µm² | 92, 4,944.8 µm² |
+| `fakeram_64x22` | 32, 1,891.9 µm² | 16, 946.0 µm² |
+
+| unit | large: standard-cell area, flops | small: standard-cell area, flops |
+|---|---|---|
+| `u_bpu` | 2,644.8 µm², 1,014 | 1,465.2 µm², 825 |
+| `u_bpu.u_bim` | 1,079.9 µm², 707 | 717.8 µm², 436 |
+| `u_bpu.u_btb` | 1,201.9 µm², 436 | 1,125.3 µm², 393 |
+| `u_bpu.u_hist` | 2,437.2 µm², 1,232 | 625.7 µm², 392 |
+| `u_bpu.u_ind` | 1,180.3 µm², 594 | 978.3 µm², 579 |
+| `u_bpu.u_loop` | 2,494.8 µm², 2,218 | 1,240.1 µm², 1,065 |
+| `u_bpu.u_ras` | 1,014.9 µm², 1,515 | 528.1 µm², 761 |
+| `u_bpu.u_sc` | 858.0 µm², 374 | 873.0 µm², 350 |
+| `u_bpu.u_tage` | 4,062.0 µm², 1,417 | 2,557.8 µm², 943 |
+| `u_bpu.u_ubtb` | 1,577.9 µm², 2,565 | 644.5 µm², 996 |
+| `u_decode` | 789.5 µm², 378 | 319.7 µm², 186 |
+| `u_f2_reg` | 514.2 µm², 434 | 218.2 µm², 303 |
+| `u_fetch` | 1,503.8 µm², 321 | 1,066.2 µm², 315 |
+| `u_fetch.u_icache` | 1,197.2 µm², 1,418 | 801.1 µm², 897 |
+| `u_fetch.u_itlb` | 1,610.3 µm², 3,478 | 802.0 µm², 1,781 |
+| `u_fetch.u_uopc` | 2,775.5 µm², 3,320 | 1,610.0 µm², 2,064 |
+| `u_ftq` | 4,299.4 µm², 7,014 | 2,890.0 µm², 4,562 |
+| `u_ifu` | 290.4 µm², 62 | 190.0 µm², 62 |
+| `u_pd_align.u_align` | 141.8 µm², 297 | 74.1 µm², 161 |
+| `u_pd_align.u_predecode` | 100.8 µm², 141 | 99.5 µm², 143 |
+| `u_regs` | 692.3 µm², 878 | 644.1 µm², 878 |
+| `u_uopq` | 11,450.5 µm², 3,724 | 3,432.0 µm², 1,877 |
+| total | 43,917.4 µm², 33,537 | 22,902.8 µm², 19,969 |
 
 Conditional mispredicts per 1,000 instructions (`make test`). The limits are at most 5 % above the
 reference model and at most 0.7 times the gshare of equal storage, both scored at the design's
@@ -159,7 +208,7 @@ make test     # unit tests, top-level list under Verilator, tagged rows under th
 make coverage # line and branch coverage of rtl/ and the corner cases, from make test's runs
 make formal   # proofs of the update queue, MSHRs, return stack and FTQ order, and their benches
 make mutants  # the mutant table, each row on a copy of the tree
-make synth    # full-size synthesis, flop count per unit and static timing of the netlist
+make synth    # full-size synthesis, flops and area per unit, static timing of the netlist
 make ref-mpki # reference model and gshare MPKI from the committed traces alone
 make gate     # both builds synthesized, one top-level row each on the netlist, from X
 make pnr      # layout of both builds at both corners, report check, equivalence with the RTL
@@ -201,8 +250,10 @@ netlist equal to the RTL. Both builds are past 40,000 cells, but each finished w
 was cut down or split. The settings are in `syn/pnr/`. The layout constraints source
 `syn/sq_ifu.sdc`, time the reset's recovery and removal, and count port delays from a virtual clock
 that carries the clock tree's insertion delay. `syn/pnr/check_reports.py` fails on a missing or
-unparsed report, an unrouted net, a router DRC marker or a negative slack at either corner. The
-team's tools, their versions and the tool behind each step are described in `tools/README.rst`.
+unparsed report, an unrouted net, a router DRC marker or a negative slack at either corner. It also
+prints the design area and utilization, the macro count and footprint and the standard-cell area
+of the layout, and fails when one of these is missing or when the layout holds another number of
+macros than synthesis gave. The team's tools, their versions and the tool behind each step are described in `tools/README.rst`.
 
 ## Layout
 
