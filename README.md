@@ -117,6 +117,11 @@ synthesis gives, or when the units do not add up to it. The area rows and the tw
 come from a `make synth` run on an RTL that may differ slightly from this one. Each line of the
 area report gives one row, so a new run refreshes them.
 
+After layout, `make pnr` prints the macro footprint of the LEF views and the standard-cell area,
+which now holds the buffers of timing repair and of the clock tree. In a layout of the large build
+these were 63,899.0 µm² for the 502 macros, against 59,396.7 µm² of Liberty area, and 51,034.6 µm²
+of standard cells.
+
 | SRAM macro | large: count, area | small: count, area |
 |---|---|---|
 | `fakeram7_256x256` | 8, 22,015.1 µm² | none |
