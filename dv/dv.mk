@@ -29,6 +29,8 @@ ifeq ($(origin SEED),undefined)
 SEED := $(or $(word 4,$(DV_ROW)),1)
 endif
 KNOBS ?= $(wordlist 5,100,$(DV_ROW))
+# Plusargs added to the row's knobs, for example PLUSARGS=+mpki_by_pc=10
+PLUSARGS ?=
 
 # Toolchain and ISA simulator
 RISCV_GCC ?= riscv64-unknown-elf-gcc
@@ -94,7 +96,7 @@ run: $(SIM) $(PROGS)/$(PROGRAM).trace
 	@rm -f $(RUN_DIR)/coverage.dat
 	cd $(RUN_DIR) && $(SIM) +trace=$(PROGS)/$(PROGRAM).trace +image=$(PROGS)/$(PROGRAM).image \
 	    +test=$(TEST) +build=$(BUILD) +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
-	    $(KNOBS) > sim.log 2>&1; status=$$?; \
+	    $(KNOBS) $(PLUSARGS) > sim.log 2>&1; status=$$?; \
 	    grep -E '^(SQ-TB|MEASURE)' sim.log | tail -40; \
 	    if [ $$status -ne 0 ]; then grep -E 'Error|ERROR|Assertion' sim.log | head -20; fi; \
 	    exit $$status

@@ -936,6 +936,10 @@ package sq_ref_pkg;
     local longint unsigned indirect_mispredict_count;
     local longint unsigned provider_count;
 
+    // Conditional branches and mispredicts per branch PC
+    longint unsigned branches_at[sq_ref_addr_t];
+    longint unsigned mispredicts_at[sq_ref_addr_t];
+
     function new(bit small_build);
       super.new();
       sizes = sq_ref_sizes(small_build);
@@ -1339,8 +1343,10 @@ package sq_ref_pkg;
         predicted_taken = known && lpsc.direction(slot_index);
         if (known && block_tage[slot_index].provider != 0) provider_count++;
         branch_count++;
+        branches_at[pc]++;
         if (predicted_taken != taken) begin
           mispredict_count++;
+          mispredicts_at[pc]++;
           block_mispredict = 1'b1;
         end
         lpsc.branch_committed(base, offset, taken, known, slot_index);

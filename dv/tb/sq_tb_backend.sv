@@ -564,6 +564,7 @@ module sq_tb_backend
       if (previous.cls == SqUopBranch) begin
         mispredicts_cond++;
         cond_mispredicted[previous.trace_index+previous.count-1] = 1'b1;
+        sq_tb_ref_time_pkg::design_mispredict(previous.trace_index + previous.count - 1);
       end
       count_target_mispredict(previous);
       sq_tb_pred_pkg::cfi_mispredicted(previous.trace_index + previous.count - 1);

@@ -20,6 +20,9 @@ package sq_tb_ref_time_pkg;
   sq_ref_pkg::sq_ref_model reference;
   sq_ref_pkg::sq_gshare_model gshare;
 
+  // Back-end mispredicts of conditional branches per branch PC, beside the back end's own count
+  longint unsigned design_at[longint unsigned];
+
   // Allocation and commit edge of every committed block, for make ref-mpki. A block's records
   // are gathered into one line while they follow each other in the trace.
   int timing_fd = 0;
@@ -40,6 +43,7 @@ package sq_tb_ref_time_pkg;
   // named after the program and build, into the run folder.
   function automatic void reset_models(bit small_build, int unsigned enables);
     string program_name;
+    design_at.delete();
     if (!present) return;
     reference = new(small_build);
     gshare = new(small_build);
@@ -88,6 +92,71 @@ package sq_tb_ref_time_pkg;
       gshare.set_time(allocated_at[idx], committed);
       gshare.commit_insn(trace.insns[t].pc, trace.insns[t].insn, trace.insns[t].rvc,
                          trace.successor(t));
+    end
+  endfunction
+
+  // Back-end mispredict of the conditional branch at that trace position
+  function automatic void design_mispredict(int trace_index);
+    design_at[trace.insns[trace_index].pc]++;
+  endfunction
+
+  function automatic longint design_count(longint unsigned pc);
+    return design_at.exists(pc) ? longint'(design_at[pc]) : 0;
+  endfunction
+
+  function automatic longint model_count(longint unsigned pc);
+    return reference.mispredicts_at.exists(pc) ? longint'(reference.mispredicts_at[pc]) : 0;
+  endfunction
+
+  // mpki_by_pc=N: the N branch PCs where the design's conditional mispredicts exceed the timed
+  // model's the most. The counts per PC must add up to the totals of the MEASURE line.
+  function automatic void report_by_pc(string make_target, longint unsigned design_total);
+    int unsigned shown;
+    longint unsigned design_sum = 0;
+    longint unsigned model_sum = 0;
+    longint unsigned pcs[$];
+    longint unsigned best_pc;
+    longint excess;
+    bit found;
+    bit listed[longint unsigned];
+    if (!$value$plusargs("mpki_by_pc=%d", shown)) return;
+    if (!ready()) begin
+      sq_tb_error("mpki_by_pc: no FTQ allocation monitor, so the model has no timed figures");
+      return;
+    end
+
+    // Every PC that either side mispredicted
+    foreach (design_at[pc]) begin
+      design_sum += design_at[pc];
+      pcs.push_back(pc);
+    end
+    foreach (reference.mispredicts_at[pc]) begin
+      model_sum += reference.mispredicts_at[pc];
+      if (!design_at.exists(pc)) pcs.push_back(pc);
+    end
+    if (design_sum != design_total || model_sum != reference.cond_mispredicts()) begin
+      sq_tb_error($sformatf("mpki_by_pc: PCs add up to %0d and %0d, the totals are %0d and %0d",
+                            design_sum, model_sum, design_total, reference.cond_mispredicts()));
+    end
+    $display("SQ-TB: mispredicts by PC [%s]: design %0d, timed reference %0d, over %0d PCs",
+             make_target, design_sum, model_sum, pcs.size());
+
+    // Largest excess first
+    for (int unsigned n = 0; n < shown && n < pcs.size(); n++) begin
+      found = 1'b0;
+      excess = 0;
+      best_pc = 0;
+      foreach (pcs[i]) begin
+        if (listed.exists(pcs[i])) continue;
+        if (found && design_count(pcs[i]) - model_count(pcs[i]) <= excess) continue;
+        found = 1'b1;
+        excess = design_count(pcs[i]) - model_count(pcs[i]);
+        best_pc = pcs[i];
+      end
+      listed[best_pc] = 1'b1;
+      $display("SQ-TB: mispredicts by PC [%s]: %h design %0d reference %0d executed %0d",
+               make_target, best_pc, design_count(best_pc), model_count(best_pc),
+               reference.branches_at.exists(best_pc) ? reference.branches_at[best_pc] : 0);
     end
   endfunction
 

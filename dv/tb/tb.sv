@@ -774,6 +774,7 @@ module tb;
     end
     bound_return_mispredicts();
     bound_conditional_mpki();
+    sq_tb_ref_time_pkg::report_by_pc(knobs.make_target, u_backend.mispredicts_cond);
     sq_tb_ref_time_pkg::close_timing();
     sq_tb_pred_pkg::final_report(knobs.make_target, knobs.ctrl, u_backend.redirects_sent);
   endtask
