@@ -179,31 +179,42 @@ package sq_ref_lpsc_pkg;
       return -1;
     endfunction
 
-    // Entry bound to a conditional slot of the block at or after its start; slot 0 first
+    // Entries bound to the block's conditional slots at or after its start. Slot 0's entry leads
+    // when it is confident, else slot 1's when that one is; with neither confident slot 0's
+    // entry is kept, which predicts nothing.
     function sq_ref_loop_meta_t predict(longint unsigned base, bit hit, sq_btb_entry_t btb_entry,
                                         int unsigned start, bit enabled);
       sq_ref_loop_meta_t meta;
       int unsigned tag = tag_of(base);
       int found;
+      int bound[2];
+      int lead;
       meta = '{default: 0};
       if (!hit) return meta;
       for (int unsigned s = 0; s < 2; s++) begin
+        bound[s] = -1;
         if (!btb_entry.slots[s].valid || btb_entry.slots[s].kind != SqCfiBranch) continue;
         if (int'(btb_entry.slots[s].offset) < int'(start)) continue;
-        found = find(tag, int'(btb_entry.slots[s].offset));
-        if (found < 0) continue;
-        meta.hit = 1'b1;
-        meta.entry = found;
-        meta.slot = s;
-        meta.offset = entries[found].offset;
-        meta.confident = entries[found].conf == LoopConfMax;
-        meta.avail = meta.confident;
-        meta.count = count_of(found);
-        meta.exit = meta.count == entries[found].trip;
-        meta.dir = meta.exit ? !entries[found].dir : entries[found].dir;
-        meta.used = meta.avail && enabled && useful >= 0;
-        return meta;
+        bound[s] = find(tag, int'(btb_entry.slots[s].offset));
       end
+
+      lead = (bound[0] >= 0) ? 0 : 1;
+      if (bound[1] >= 0 && entries[bound[1]].conf == LoopConfMax &&
+          (bound[0] < 0 || entries[bound[0]].conf != LoopConfMax))
+        lead = 1;
+      found = bound[lead];
+      if (found < 0) return meta;
+
+      meta.hit = 1'b1;
+      meta.entry = found;
+      meta.slot = lead;
+      meta.offset = entries[found].offset;
+      meta.confident = entries[found].conf == LoopConfMax;
+      meta.avail = meta.confident;
+      meta.count = count_of(found);
+      meta.exit = meta.count == entries[found].trip;
+      meta.dir = meta.exit ? !entries[found].dir : entries[found].dir;
+      meta.used = meta.avail && enabled && useful >= 0;
       return meta;
     endfunction
 
