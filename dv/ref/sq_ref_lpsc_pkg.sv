@@ -165,7 +165,7 @@ package sq_ref_lpsc_pkg;
     function void observe(int unsigned tag, int unsigned offset, bit taken);
       int unsigned key = key_of(tag, offset);
       if (run_outcome.exists(key) && run_outcome[key] == taken) begin
-        if (run_length[key] <= LoopCountMax) run_length[key]++;
+        if (run_length[key] < LoopCountMax) run_length[key]++;
       end else begin
         run_outcome[key] = taken;
         run_length[key]  = 1;
