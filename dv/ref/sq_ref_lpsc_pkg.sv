@@ -265,8 +265,10 @@ package sq_ref_lpsc_pkg;
         end
 
         // A prediction that was there: right while TAGE and the corrector were wrong ages the
-        // entry up, wrong clears conf
-        if (meta.avail && meta.entry == found && meta.offset == branch.offset) begin
+        // entry up, wrong clears conf. An entry that this training freed no longer holds the
+        // branch, and its age must stay 0 for the next allocation.
+        if (meta.avail && meta.entry == found && meta.offset == branch.offset &&
+            entries[found].valid) begin
           if (meta.dir != branch.taken) begin
             entries[found].conf = 0;
           end else if (meta.other_dir != branch.taken) begin
