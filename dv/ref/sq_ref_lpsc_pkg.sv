@@ -231,6 +231,7 @@ package sq_ref_lpsc_pkg;
       bit held[] = new[branches.size()];
       int found;
       int victim;
+      bit any_free;
       sq_ref_lpsc_branch_t branch;
 
       // Allocation looks at the table as the block found it
@@ -280,16 +281,21 @@ package sq_ref_lpsc_pkg;
       foreach (branches[b]) begin
         branch = branches[b];
         if (held[b] || branch.tage_taken == branch.taken) continue;
+
+        // Ages fall only when no entry has age 0. An entry of age 0 that this block trained
+        // cannot be taken, and then nothing happens.
         victim = -1;
+        any_free = 1'b0;
         foreach (entries[i]) begin
-          if (entries[i].age == 0 && !trained[i]) begin
-            victim = i;
-            break;
-          end
+          if (entries[i].age != 0) continue;
+          any_free = 1'b1;
+          if (trained[i]) continue;
+          victim = i;
+          break;
         end
-        if (victim < 0) begin
-          foreach (entries[i]) if (entries[i].age != 0) entries[i].age--;
-        end else begin
+        if (!any_free) begin
+          foreach (entries[i]) entries[i].age--;
+        end else if (victim >= 0) begin
           entries[victim] = '{
               valid: 1'b1,
               tag: branch.tag,
