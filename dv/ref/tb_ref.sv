@@ -570,6 +570,75 @@ module tb_ref;
     check("loop aged", loop.entries[0].age, LoopAgeMax - 1);
   endtask
 
+  // Loop table: which bound entry leads, the count's saturation, a freed entry's age, and an
+  // allocation whose only entries of age 0 were trained by the same block
+  task automatic test_loop_lead(bit small_build);
+    sq_cfg_t cfg = sq_ref_cfg(small_build);
+    sq_ref_loop loop = new(small_build);
+    sq_ref_loop_meta_t meta;
+    sq_ref_lpsc_branch_t branches[$];
+    sq_btb_entry_t entry = '0;
+    longint unsigned packet = Base + 64'h6000;
+    int unsigned tag = loop.tag_of(packet);
+    longint unsigned allocations;
+
+    // Slot 0's entry is young, slot 1's confident, so slot 1's leads until slot 0's is confident
+    loop.entries[0] = '{valid: 1, tag: tag, offset: 1, dir: 1, trip: 3, committed: 0, conf: 0,
+                        age: 7};
+    loop.entries[1] = '{valid: 1, tag: tag, offset: 4, dir: 0, trip: 6, committed: 0,
+                        conf: LoopConfMax, age: 7};
+    for (int s = 0; s < 2; s++) begin
+      entry.slots[s].valid = 1'b1;
+      entry.slots[s].kind = SqCfiBranch;
+    end
+    entry.slots[0].offset = sq_hw_t'(1);
+    entry.slots[1].offset = sq_hw_t'(4);
+    meta = loop.predict(packet, 1'b1, entry, 0, 1'b1);
+    check("loop confident slot 1 leads", meta.slot, 1);
+    check("loop confident slot 1 entry", meta.entry, 1);
+    check("loop confident slot 1 avail", meta.avail, 1);
+    loop.entries[0].conf = LoopConfMax;
+    meta = loop.predict(packet, 1'b1, entry, 0, 1'b1);
+    check("loop confident slot 0 leads", meta.slot, 0);
+    loop.entries[0].conf = 0;
+    loop.entries[1].conf = 0;
+    meta = loop.predict(packet, 1'b1, entry, 0, 1'b1);
+    check("loop young slot 0 kept", meta.slot, 0);
+    check("loop young slot 0 avail", meta.avail, 0);
+
+    // The count stays at 1023 like the design's spec, so a trip of 1023 keeps predicting exits
+    for (int i = 0; i < 1100; i++) loop.observe(tag, 4, 1'b0);
+    loop.entries[1].conf = LoopConfMax;
+    loop.entries[1].trip = LoopCountMax;
+    meta = loop.predict(packet, 1'b1, entry, 0, 1'b1);
+    check("loop count saturates", meta.count, LoopCountMax);
+    check("loop exit at a saturated count", meta.exit, 1);
+
+    // A right prediction whose training frees the entry leaves its age at 0
+    loop.entries[1].committed = LoopCountMax;
+    loop.entries[1].trip = 5;
+    meta = loop.predict(packet, 1'b1, entry, 0, 1'b1);
+    meta.other_dir = 1'b1;
+    branches = '{loop_branch(tag, 4, 1'b0, 1'b1)};
+    loop.train(meta, branches);
+    check("loop freed at the count limit", loop.entries[1].valid, 0);
+    check("loop freed entry keeps age 0", loop.entries[1].age, 0);
+
+    // Every other entry aged: entry 0 has age 0 but trains in the same block, so a new branch
+    // allocates nothing and no age falls
+    foreach (loop.entries[i]) begin
+      if (i == 0) continue;
+      loop.entries[i] = '{valid: 1, tag: tag ^ 1, offset: i % 8, dir: 0, trip: 0, committed: 0,
+                          conf: 0, age: 3};
+    end
+    loop.entries[0].age = 0;
+    allocations = loop.allocations;
+    branches = '{loop_branch(tag, 1, 1'b1, 1'b1), loop_branch(tag, 6, 1'b1, 1'b0)};
+    loop.train('{default: 0}, branches);
+    check("loop no victim beside a trained entry", loop.allocations, allocations);
+    check("loop no aging beside an entry of age 0", loop.entries[cfg.LoopEntries-1].age, 3);
+  endtask
+
   function automatic void check_signed(string name, int seen, int expected);
     if (seen != expected) begin
       $error("%s: seen %0d, expected %0d", name, seen, expected);
@@ -1184,6 +1253,7 @@ module tb_ref;
       test_hashes(build[0]);
       test_tage_rules(build[0]);
       test_loop_rules(build[0]);
+      test_loop_lead(build[0]);
       test_loop_useful(build[0]);
       test_loop_useful_timing(build[0]);
       test_sc_rules(build[0]);
