@@ -270,9 +270,9 @@ package sq_ref_pkg;
       time_given = 1'b0;
     endfunction
 
-    // The table write of an update committed at that cycle is seen by the allocation at this one
-    protected function bit landed(longint unsigned committed);
-      return committed + latency < allocated_at;
+    // The table write of an update committed at that cycle is seen by an allocation at that one
+    protected function bit landed(longint unsigned committed, longint unsigned allocated);
+      return committed + latency < allocated;
     endfunction
 
     function longint unsigned insns();
@@ -914,6 +914,8 @@ package sq_ref_pkg;
     local sq_ref_addr_t block_base;
     local sq_ref_cfi_t block_cfis[$];
     local sq_ref_addr_t after_second_pc;
+    local longint unsigned second_committed;
+    local longint unsigned after_second_allocated;
     local bit block_mispredict;
     local bit block_hit;
     local int unsigned block_way;
@@ -956,6 +958,8 @@ package sq_ref_pkg;
       lpsc = new(small_build);
       block_open = 1'b0;
       block_committed = 0;
+      second_committed = 0;
+      after_second_allocated = 0;
       block_count = 0;
       cut_count = 0;
       btb_write_count = 0;
@@ -1077,13 +1081,16 @@ package sq_ref_pkg;
     endfunction
 
     // Updates whose table write comes before this block's allocation
-    local function void take_landed_updates();
-      while (pending.size() > 0 && landed(pending[0].committed)) apply_update(pending.pop_front());
+    local function void take_landed_updates(longint unsigned allocated);
+      while (pending.size() > 0 && landed(pending[0].committed, allocated)) begin
+        apply_update(pending.pop_front());
+      end
     endfunction
 
-    local function void open_block(sq_ref_addr_t first_pc, sq_ref_addr_t base);
+    local function void open_block(sq_ref_addr_t first_pc, sq_ref_addr_t base,
+                                   longint unsigned allocated);
       bit base_taken;
-      if (timed) take_landed_updates();
+      if (timed) take_landed_updates(allocated);
       block_enables = enables;
       block_open = 1'b1;
       block_first_pc = first_pc;
@@ -1328,14 +1335,20 @@ package sq_ref_pkg;
       image[pc>>1] = insn[15:0];
       if (!rvc) image[(pc>>1)+1] = insn[31:16];
 
-      // Block boundaries
+      // Block boundaries. A third CFI cuts the block after the second, so the block takes the
+      // commit cycle of its second CFI, and the rest opens with the cycles of its own first
+      // instruction.
+      if (block_open && block_cfis.size() == 2 && pc == after_second_pc) begin
+        after_second_allocated = allocated_at;
+      end
       if (block_open && base != block_base) close_block();
       if (block_open && kind != SqCfiNone && block_cfis.size() == 2) begin
+        block_committed = second_committed;
         close_block();
         cut_count++;
-        open_block(after_second_pc, base);
+        open_block(after_second_pc, base, after_second_allocated);
       end
-      if (!block_open) open_block(pc, base);
+      if (!block_open) open_block(pc, base, allocated_at);
 
       // Prediction against the state at block start; an unknown CFI falls through
       known = slot_at(offset, slot, slot_index) && slot.kind == kind;
@@ -1382,7 +1395,10 @@ package sq_ref_pkg;
         cfi.taken = taken;
         cfi.target = next_pc;
         block_cfis.push_back(cfi);
-        if (block_cfis.size() == 2) after_second_pc = pc + length;
+        if (block_cfis.size() == 2) begin
+          after_second_pc = pc + length;
+          second_committed = committed_at;
+        end
       end
 
       // Block end: taken CFI, any other change of flow, or the packet end
@@ -1440,7 +1456,7 @@ package sq_ref_pkg;
 
       branch_count++;
       while (timed && pending.size() > 0 && landed(
-          pending[0].committed
+          pending[0].committed, allocated_at
       )) begin
         update = pending.pop_front();
         train(update.index, update.taken);

@@ -255,6 +255,29 @@ module tb_ref;
     check({name, ": gshare updates waiting"}, timed_gshare.pending_updates(), landed ? 1 : 2);
   endtask
 
+  // A third CFI cuts a block after its second. The cut block takes the commit cycle of its second
+  // branch and the rest the allocation cycle of its own first instruction, here of another entry.
+  task automatic test_timing_cut();
+    sq_ref_model timed_reference = new(1'b0);
+    longint unsigned pcs[5] = '{Base, Base + 4, Base + 8, Base + 12, Base + 16};
+    int unsigned insns[5];
+    longint unsigned allocated[5] = '{0, 0, 12, 14, 14};
+    longint unsigned committed[5] = '{7, 7, 40, 40, 40};
+    insns = '{branch(0, 1, 0, 64), branch(0, 1, 0, 64), Nop, branch(0, 1, 0, 64), jal(0, -16)};
+    timed_reference.time_updates();
+    foreach (pcs[k]) begin
+      timed_reference.set_time(allocated[k], committed[k]);
+      timed_reference.commit_insn(pcs[k], insns[k], 1'b0, (k == 4) ? Base : pcs[k] + 4);
+      if (k == 3) begin
+        check("cut block waits for the rest's allocation", timed_reference.pending_updates(), 1);
+      end
+    end
+    check("cut blocks", timed_reference.cuts(), 1);
+    timed_reference.set_time(20, 50);
+    timed_reference.commit_insn(Base, insns[0], 1'b0, Base + 4);
+    check("cut block landed by its second branch's commit", timed_reference.pending_updates(), 1);
+  endtask
+
   // Branch alternating taken and not taken inside a loop
   task automatic test_alternating(bit small_build, bit tage_enabled);
     int unsigned iterations = 2000;
@@ -1247,6 +1270,7 @@ module tb_ref;
     test_ras();
     test_timing_edge(6);
     test_timing_edge(7);
+    test_timing_cut();
     for (int build = 0; build < 2; build++) begin
       test_sizes(build[0]);
       test_folds(build[0]);
