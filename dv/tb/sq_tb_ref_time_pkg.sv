@@ -20,8 +20,12 @@ package sq_tb_ref_time_pkg;
   sq_ref_pkg::sq_ref_model reference;
   sq_ref_pkg::sq_gshare_model gshare;
 
-  // Back-end mispredicts of conditional branches per branch PC, beside the back end's own count
+  // Back-end mispredicts of conditional branches per branch PC, beside the back end's own count,
+  // and the trace positions that the design and the timed model mispredicted, with the edge of
+  // the design's mispredict
   longint unsigned design_at[longint unsigned];
+  longint unsigned design_missed[int];
+  bit model_missed[int];
 
   // Allocation and commit edge of every committed block, for make ref-mpki. A block's records
   // are gathered into one line while they follow each other in the trace.
@@ -44,6 +48,8 @@ package sq_tb_ref_time_pkg;
   function automatic void reset_models(bit small_build, int unsigned enables);
     string program_name;
     design_at.delete();
+    design_missed.delete();
+    model_missed.delete();
     if (!present) return;
     reference = new(small_build);
     gshare = new(small_build);
@@ -67,6 +73,7 @@ package sq_tb_ref_time_pkg;
   // Instructions trace_index to trace_index + count - 1 of FTQ entry idx, committed at this edge
   function automatic void run_committed(int idx, int trace_index, int count);
     longint unsigned committed = upcoming_edge;
+    longint unsigned mispredicts;
     int t;
     if (!ready() || count == 0) return;
     if (!allocated[idx]) begin
@@ -86,9 +93,11 @@ package sq_tb_ref_time_pkg;
     reference.set_enables(sq_tb_block_ctrl(idx));
     for (int i = 0; i < count; i++) begin
       t = trace_index + i;
+      mispredicts = reference.cond_mispredicts();
       reference.set_time(allocated_at[idx], committed);
       reference.commit_insn(trace.insns[t].pc, trace.insns[t].insn, trace.insns[t].rvc,
                             trace.successor(t));
+      if (reference.cond_mispredicts() != mispredicts) model_missed[t] = 1'b1;
       gshare.set_time(allocated_at[idx], committed);
       gshare.commit_insn(trace.insns[t].pc, trace.insns[t].insn, trace.insns[t].rvc,
                          trace.successor(t));
@@ -98,6 +107,19 @@ package sq_tb_ref_time_pkg;
   // Back-end mispredict of the conditional branch at that trace position
   function automatic void design_mispredict(int trace_index);
     design_at[trace.insns[trace_index].pc]++;
+    design_missed[trace_index] = upcoming_edge;
+  endfunction
+
+  // Mispredicts of one PC that only the design made, with the first few of them
+  function automatic string design_only(longint unsigned pc);
+    int count = 0;
+    string first = "";
+    foreach (design_missed[t]) begin
+      if (trace.insns[t].pc != pc || model_missed.exists(t)) continue;
+      if (count < 4) first = {first, $sformatf(" %0d@%0d", t, design_missed[t])};
+      count++;
+    end
+    return $sformatf("design only %0d:%s", count, first);
   endfunction
 
   function automatic longint design_count(longint unsigned pc);
@@ -138,8 +160,9 @@ package sq_tb_ref_time_pkg;
       sq_tb_error($sformatf("mpki_by_pc: PCs add up to %0d and %0d, the totals are %0d and %0d",
                             design_sum, model_sum, design_total, reference.cond_mispredicts()));
     end
-    $display("SQ-TB: mispredicts by PC [%s]: design %0d, timed reference %0d, over %0d PCs",
-             make_target, design_sum, model_sum, pcs.size());
+    $display("SQ-TB: mispredicts by PC [%s]: design %0d, timed reference %0d, over %0d PCs %s",
+             make_target, design_sum, model_sum, pcs.size(),
+             "(the first mispredicts that only the design made, as trace index@edge)");
 
     // Largest excess first
     for (int unsigned n = 0; n < shown && n < pcs.size(); n++) begin
@@ -154,9 +177,10 @@ package sq_tb_ref_time_pkg;
         best_pc = pcs[i];
       end
       listed[best_pc] = 1'b1;
-      $display("SQ-TB: mispredicts by PC [%s]: %h design %0d reference %0d executed %0d",
+      $display("SQ-TB: mispredicts by PC [%s]: %h design %0d reference %0d executed %0d; %s",
                make_target, best_pc, design_count(best_pc), model_count(best_pc),
-               reference.branches_at.exists(best_pc) ? reference.branches_at[best_pc] : 0);
+               reference.branches_at.exists(best_pc) ? reference.branches_at[best_pc] : 0,
+               design_only(best_pc));
     end
   endfunction
 
