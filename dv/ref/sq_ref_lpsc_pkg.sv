@@ -165,7 +165,7 @@ package sq_ref_lpsc_pkg;
     function void observe(int unsigned tag, int unsigned offset, bit taken);
       int unsigned key = key_of(tag, offset);
       if (run_outcome.exists(key) && run_outcome[key] == taken) begin
-        if (run_length[key] <= LoopCountMax) run_length[key]++;
+        if (run_length[key] < LoopCountMax) run_length[key]++;
       end else begin
         run_outcome[key] = taken;
         run_length[key]  = 1;
@@ -179,31 +179,42 @@ package sq_ref_lpsc_pkg;
       return -1;
     endfunction
 
-    // Entry bound to a conditional slot of the block at or after its start; slot 0 first
+    // Entries bound to the block's conditional slots at or after its start. Slot 0's entry leads
+    // when it is confident, else slot 1's when that one is; with neither confident slot 0's
+    // entry is kept, which predicts nothing.
     function sq_ref_loop_meta_t predict(longint unsigned base, bit hit, sq_btb_entry_t btb_entry,
                                         int unsigned start, bit enabled);
       sq_ref_loop_meta_t meta;
       int unsigned tag = tag_of(base);
       int found;
+      int bound[2];
+      int lead;
       meta = '{default: 0};
       if (!hit) return meta;
       for (int unsigned s = 0; s < 2; s++) begin
+        bound[s] = -1;
         if (!btb_entry.slots[s].valid || btb_entry.slots[s].kind != SqCfiBranch) continue;
         if (int'(btb_entry.slots[s].offset) < int'(start)) continue;
-        found = find(tag, int'(btb_entry.slots[s].offset));
-        if (found < 0) continue;
-        meta.hit = 1'b1;
-        meta.entry = found;
-        meta.slot = s;
-        meta.offset = entries[found].offset;
-        meta.confident = entries[found].conf == LoopConfMax;
-        meta.avail = meta.confident;
-        meta.count = count_of(found);
-        meta.exit = meta.count == entries[found].trip;
-        meta.dir = meta.exit ? !entries[found].dir : entries[found].dir;
-        meta.used = meta.avail && enabled && useful >= 0;
-        return meta;
+        bound[s] = find(tag, int'(btb_entry.slots[s].offset));
       end
+
+      lead = (bound[0] >= 0) ? 0 : 1;
+      if (bound[1] >= 0 && entries[bound[1]].conf == LoopConfMax &&
+          (bound[0] < 0 || entries[bound[0]].conf != LoopConfMax))
+        lead = 1;
+      found = bound[lead];
+      if (found < 0) return meta;
+
+      meta.hit = 1'b1;
+      meta.entry = found;
+      meta.slot = lead;
+      meta.offset = entries[found].offset;
+      meta.confident = entries[found].conf == LoopConfMax;
+      meta.avail = meta.confident;
+      meta.count = count_of(found);
+      meta.exit = meta.count == entries[found].trip;
+      meta.dir = meta.exit ? !entries[found].dir : entries[found].dir;
+      meta.used = meta.avail && enabled && useful >= 0;
       return meta;
     endfunction
 
@@ -220,6 +231,7 @@ package sq_ref_lpsc_pkg;
       bit held[] = new[branches.size()];
       int found;
       int victim;
+      bit any_free;
       sq_ref_lpsc_branch_t branch;
 
       // Allocation looks at the table as the block found it
@@ -254,8 +266,10 @@ package sq_ref_lpsc_pkg;
         end
 
         // A prediction that was there: right while TAGE and the corrector were wrong ages the
-        // entry up, wrong clears conf
-        if (meta.avail && meta.entry == found && meta.offset == branch.offset) begin
+        // entry up, wrong clears conf. An entry that this training freed no longer holds the
+        // branch, and its age must stay 0 for the next allocation.
+        if (meta.avail && meta.entry == found && meta.offset == branch.offset &&
+            entries[found].valid) begin
           if (meta.dir != branch.taken) begin
             entries[found].conf = 0;
           end else if (meta.other_dir != branch.taken) begin
@@ -267,16 +281,21 @@ package sq_ref_lpsc_pkg;
       foreach (branches[b]) begin
         branch = branches[b];
         if (held[b] || branch.tage_taken == branch.taken) continue;
+
+        // Ages fall only when no entry has age 0. An entry of age 0 that this block trained
+        // cannot be taken, and then nothing happens.
         victim = -1;
+        any_free = 1'b0;
         foreach (entries[i]) begin
-          if (entries[i].age == 0 && !trained[i]) begin
-            victim = i;
-            break;
-          end
+          if (entries[i].age != 0) continue;
+          any_free = 1'b1;
+          if (trained[i]) continue;
+          victim = i;
+          break;
         end
-        if (victim < 0) begin
-          foreach (entries[i]) if (entries[i].age != 0) entries[i].age--;
-        end else begin
+        if (!any_free) begin
+          foreach (entries[i]) entries[i].age--;
+        end else if (victim >= 0) begin
           entries[victim] = '{
               valid: 1'b1,
               tag: branch.tag,

@@ -255,6 +255,29 @@ module tb_ref;
     check({name, ": gshare updates waiting"}, timed_gshare.pending_updates(), landed ? 1 : 2);
   endtask
 
+  // A third CFI cuts a block after its second. The cut block takes the commit cycle of its second
+  // branch and the rest the allocation cycle of its own first instruction, here of another entry.
+  task automatic test_timing_cut();
+    sq_ref_model timed_reference = new(1'b0);
+    longint unsigned pcs[5] = '{Base, Base + 4, Base + 8, Base + 12, Base + 16};
+    int unsigned insns[5];
+    longint unsigned allocated[5] = '{0, 0, 12, 14, 14};
+    longint unsigned committed[5] = '{7, 7, 40, 40, 40};
+    insns = '{branch(0, 1, 0, 64), branch(0, 1, 0, 64), Nop, branch(0, 1, 0, 64), jal(0, -16)};
+    timed_reference.time_updates();
+    foreach (pcs[k]) begin
+      timed_reference.set_time(allocated[k], committed[k]);
+      timed_reference.commit_insn(pcs[k], insns[k], 1'b0, (k == 4) ? Base : pcs[k] + 4);
+      if (k == 3) begin
+        check("cut block waits for the rest's allocation", timed_reference.pending_updates(), 1);
+      end
+    end
+    check("cut blocks", timed_reference.cuts(), 1);
+    timed_reference.set_time(20, 50);
+    timed_reference.commit_insn(Base, insns[0], 1'b0, Base + 4);
+    check("cut block landed by its second branch's commit", timed_reference.pending_updates(), 1);
+  endtask
+
   // Branch alternating taken and not taken inside a loop
   task automatic test_alternating(bit small_build, bit tage_enabled);
     int unsigned iterations = 2000;
@@ -568,6 +591,75 @@ module tb_ref;
     loop.train(none, branches);
     check("loop no victim", loop.entries[0].tag, 1);
     check("loop aged", loop.entries[0].age, LoopAgeMax - 1);
+  endtask
+
+  // Loop table: which bound entry leads, the count's saturation, a freed entry's age, and an
+  // allocation whose only entries of age 0 were trained by the same block
+  task automatic test_loop_lead(bit small_build);
+    sq_cfg_t cfg = sq_ref_cfg(small_build);
+    sq_ref_loop loop = new(small_build);
+    sq_ref_loop_meta_t meta;
+    sq_ref_lpsc_branch_t branches[$];
+    sq_btb_entry_t entry = '0;
+    longint unsigned packet = Base + 64'h6000;
+    int unsigned tag = loop.tag_of(packet);
+    longint unsigned allocations;
+
+    // Slot 0's entry is young, slot 1's confident, so slot 1's leads until slot 0's is confident
+    loop.entries[0] = '{valid: 1, tag: tag, offset: 1, dir: 1, trip: 3, committed: 0, conf: 0,
+                        age: 7};
+    loop.entries[1] = '{valid: 1, tag: tag, offset: 4, dir: 0, trip: 6, committed: 0,
+                        conf: LoopConfMax, age: 7};
+    for (int s = 0; s < 2; s++) begin
+      entry.slots[s].valid = 1'b1;
+      entry.slots[s].kind = SqCfiBranch;
+    end
+    entry.slots[0].offset = sq_hw_t'(1);
+    entry.slots[1].offset = sq_hw_t'(4);
+    meta = loop.predict(packet, 1'b1, entry, 0, 1'b1);
+    check("loop confident slot 1 leads", meta.slot, 1);
+    check("loop confident slot 1 entry", meta.entry, 1);
+    check("loop confident slot 1 avail", meta.avail, 1);
+    loop.entries[0].conf = LoopConfMax;
+    meta = loop.predict(packet, 1'b1, entry, 0, 1'b1);
+    check("loop confident slot 0 leads", meta.slot, 0);
+    loop.entries[0].conf = 0;
+    loop.entries[1].conf = 0;
+    meta = loop.predict(packet, 1'b1, entry, 0, 1'b1);
+    check("loop young slot 0 kept", meta.slot, 0);
+    check("loop young slot 0 avail", meta.avail, 0);
+
+    // The count stays at 1023 like the design's spec, so a trip of 1023 keeps predicting exits
+    for (int i = 0; i < 1100; i++) loop.observe(tag, 4, 1'b0);
+    loop.entries[1].conf = LoopConfMax;
+    loop.entries[1].trip = LoopCountMax;
+    meta = loop.predict(packet, 1'b1, entry, 0, 1'b1);
+    check("loop count saturates", meta.count, LoopCountMax);
+    check("loop exit at a saturated count", meta.exit, 1);
+
+    // A right prediction whose training frees the entry leaves its age at 0
+    loop.entries[1].committed = LoopCountMax;
+    loop.entries[1].trip = 5;
+    meta = loop.predict(packet, 1'b1, entry, 0, 1'b1);
+    meta.other_dir = 1'b1;
+    branches = '{loop_branch(tag, 4, 1'b0, 1'b1)};
+    loop.train(meta, branches);
+    check("loop freed at the count limit", loop.entries[1].valid, 0);
+    check("loop freed entry keeps age 0", loop.entries[1].age, 0);
+
+    // Every other entry aged: entry 0 has age 0 but trains in the same block, so a new branch
+    // allocates nothing and no age falls
+    foreach (loop.entries[i]) begin
+      if (i == 0) continue;
+      loop.entries[i] = '{valid: 1, tag: tag ^ 1, offset: i % 8, dir: 0, trip: 0, committed: 0,
+                          conf: 0, age: 3};
+    end
+    loop.entries[0].age = 0;
+    allocations = loop.allocations;
+    branches = '{loop_branch(tag, 1, 1'b1, 1'b1), loop_branch(tag, 6, 1'b1, 1'b0)};
+    loop.train('{default: 0}, branches);
+    check("loop no victim beside a trained entry", loop.allocations, allocations);
+    check("loop no aging beside an entry of age 0", loop.entries[cfg.LoopEntries-1].age, 3);
   endtask
 
   function automatic void check_signed(string name, int seen, int expected);
@@ -1178,12 +1270,14 @@ module tb_ref;
     test_ras();
     test_timing_edge(6);
     test_timing_edge(7);
+    test_timing_cut();
     for (int build = 0; build < 2; build++) begin
       test_sizes(build[0]);
       test_folds(build[0]);
       test_hashes(build[0]);
       test_tage_rules(build[0]);
       test_loop_rules(build[0]);
+      test_loop_lead(build[0]);
       test_loop_useful(build[0]);
       test_loop_useful_timing(build[0]);
       test_sc_rules(build[0]);
