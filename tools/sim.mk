@@ -16,7 +16,7 @@ poppy-run: $(PROGS)/$(PROGRAM).trace
 	cd $(POPPY_DIR) && $(POPPY) sim -f files.f --top tb --seed $(SEED) \
 	    --two-state=random:$(SEED) --two-state-module sq_ifu_$(BUILD) \
 	    +trace=$(PROGS)/$(PROGRAM).trace +image=$(PROGS)/$(PROGRAM).image \
-	    +test=$(TEST) +build=$(BUILD) +seed=$(SEED) $(KNOBS) > sim.log 2>&1; status=$$?; \
+	    +test=$(TEST) +build=$(BUILD) +seed=$(SEED) $(KNOBS) $(PLUSARGS) > sim.log 2>&1; status=$$?; \
 	    grep -E '^(SQ-TB|MEASURE)' sim.log | tail -40; \
 	    if [ $$status -ne 0 ]; then tail -20 sim.log; fi; \
 	    exit $$status
