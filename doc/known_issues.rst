@@ -29,8 +29,17 @@ targets below has had two rounds of work, and the figures are the best measured.
   ``recurse`` (1.075 times the reference), ``databranch`` (1.172 and 1.285), ``twosite`` (1.364 and
   1.100), ``threebr`` (1.167 and 1.074), ``bytecode`` (1.150) and ``bankloop`` (1.327), and on
   ``loop_one`` (4.0 and 1.7, 24 and 10 mispredicts against 6), whose S0 holds for aged updates.
-  ``databranch`` moved away from the model in this round: the corrector takes the model from
-  27.57 to 23.28 and the design only from 29.58 to 27.27, which has not been traced. With the two
+  On ``databranch`` the gap comes from the loop predictor and from TAGE, not from the corrector.
+  With the loop predictor off, the corrector removes 31 of the design's 1,798 conditional
+  mispredicts and 27 of the model's 1,676 (11 and 14 in the small build), and its inversions are
+  about as often right as the model's. The loop predictor alone removes 131 in the design and 226 in
+  the model (225 and 390 small). That loss sits on the branch ``(i & 3) == 1``, which the model
+  mispredicts 11 times and the design 110 times (10 and 200 small), because the design's entry is
+  often out of sync (``LOOP_LOST`` 882 and 1,681). Most of the rest is on ``value < 32``, which runs
+  only after ``value < 64`` and which the design mispredicts 284 times and the model 172 times with
+  both predictors off. In a trial with corrector queues of four entries, which the flop cap does not
+  allow, the corrector's drops fell from 166 to 3 in the large build and the mispredicts only from
+  1,658 to 1,638. With the two
   predictors off, the ``_nolpsc`` rows miss by about as much as before this round (``recurse``
   1.056, ``databranch`` 1.073, ``twosite`` 1.364, ``threebr`` 1.305, ``bytecode`` 1.151,
   ``dispatch`` 1.111, ``bankloop`` 1.327). The design can lose where it filters an update from
