@@ -343,7 +343,10 @@ module sq_loop
   sq_loop_meta_t update_meta;
   mark_t retire_mark;
   logic [1:0] executed;
-  logic [1:0] bound_trained;
+  sq_br_slot_t loop_slot;
+  logic [1:0] loop_branch;
+  logic loop_outcome;
+  logic loop_held;
   logic useful_train;
   logic useful_right;
   logic [1:0][Entries-1:0] train_hit;
@@ -377,23 +380,32 @@ module sq_loop
     assign alloc_want[c] = executed[c] && (train_hit[c] == '0) &&
         (tage_taken[c] != update_i.br_taken[c]);
 
-    assign bound_trained[c] = update_meta.hit && train_hit[c][update_meta.entry[IndexBits-1:0]];
-    assign perf_right_o[c] = bound_trained[c] && update_meta.used &&
+    // The branch that the block's loop prediction belongs to
+    assign loop_branch[c] = executed[c] && update_meta.hit && loop_slot.valid &&
+        (loop_slot.offset == update_i.pd.cfi[c].offset);
+
+    assign perf_right_o[c] = loop_branch[c] && update_meta.used &&
         (update_meta.dir == update_i.br_taken[c]);
-    assign perf_wrong_o[c] = bound_trained[c] && update_meta.used &&
+    assign perf_wrong_o[c] = loop_branch[c] && update_meta.used &&
         (update_meta.dir != update_i.br_taken[c]);
-    assign perf_lost_o[c] = executed[c] && update_meta.hit && update_meta.confident &&
-        !update_meta.in_sync && train_hit[c][update_meta.entry[IndexBits-1:0]];
+    assign perf_lost_o[c] = loop_branch[c] && update_meta.confident && !update_meta.in_sync;
   end
 
   assign trained = train_hit[0] | train_hit[1];
 
+  // Prediction's branch, named by the packet and the bound slot's offset. The entry may have been
+  // freed or taken by another branch while the block was in flight, and is charged only while it
+  // still holds this branch.
+  assign loop_slot = update_i.pred_slots[update_meta.slot];
+  assign loop_outcome = loop_branch[0] ? update_i.br_taken[0] : update_i.br_taken[1];
+  assign loop_held = (loop_branch[0] && train_hit[0][update_meta.entry[IndexBits-1:0]]) ||
+      (loop_branch[1] && train_hit[1][update_meta.entry[IndexBits-1:0]]);
+
   // Usefulness moves only where the loop and the other predictors disagreed. The BPU fills in the
   // other predictors' direction of the bound slot.
-  assign useful_train = update_meta.avail && (bound_trained != 2'b00) &&
+  assign useful_train = update_meta.avail && (loop_branch != 2'b00) &&
       (update_meta.dir != update_meta.other_dir);
-  assign useful_right = update_meta.dir ==
-      (bound_trained[0] ? update_i.br_taken[0] : update_i.br_taken[1]);
+  assign useful_right = update_meta.dir == loop_outcome;
 
   always_comb begin
     useful_d = useful_q;
@@ -464,7 +476,7 @@ module sq_loop
       // Training
       if (trained[i]) begin
         outcome = train_hit[0][i] ? update_i.br_taken[0] : update_i.br_taken[1];
-        predicted = update_meta.hit && update_meta.avail &&
+        predicted = loop_held && update_meta.avail &&
             (update_meta.entry[IndexBits-1:0] == index_t'(i));
         if (outcome == entry.dir) begin
           if (entry.committed == CountMax) valid = 1'b0;
@@ -588,11 +600,11 @@ module sq_loop
                            update_i.pd.third, update_i.pd.cfi[0].target_lo,
                            update_i.pd.cfi[0].carry, update_i.pd.cfi[1].target_lo,
                            update_i.pd.cfi[1].carry, update_i.taken, update_i.target,
-                           update_i.mispredict, update_i.pred_slots[0].kind,
+                           update_i.mispredict, loop_slot.kind, update_i.pred_slots[0].kind,
                            update_i.pred_slots[1].kind, update_i.meta.btb, update_i.meta.bim,
                            update_i.meta.ubtb, update_i.meta.ind, update_i.meta.sc,
                            update_i.meta.hist, update_i.meta.ras, update_meta.cp,
-                           update_meta.slot, update_meta.spec, update_meta.exit_seen};
+                           update_meta.spec, update_meta.exit_seen};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -683,6 +695,13 @@ module sq_loop
         retire_valid_i && valid_q[i] && !in_sync_q[i] && mark_live_q[i] &&
         entry_q[i].mark == retire_mark && !youngest_retires |=> mark_live_q[i])
     else $error("sq_loop: entry %0d resynced without a live mark", i);
+
+    // A right prediction ages only the entry that still holds the predicted branch
+    a_age_rise_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        valid_q[i] && valid_d[i] && age_q[i] != AgeMax && age_d[i] == age_q[i] + 1'b1 |->
+        loop_held && update_meta.entry[IndexBits-1:0] == index_t'(i))
+    else $error("sq_loop: entry %0d aged by a prediction of another branch", i);
 
     a_free_entry_young :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_q[i] |-> age_q[i] == '0)
