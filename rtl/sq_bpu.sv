@@ -850,7 +850,9 @@ module sq_bpu
   assign s2_meta_o = s2_meta_q;
   assign ubtb_train = s2_valid_o && s2_mismatch_q;
 
-  // Committed slots whose direction the corrector inverted, unless the loop predictor gave it
+  // Committed slots whose direction the corrector inverted, unless the loop predictor gave it.
+  // The loop metadata names a slot of the prediction, so its branch is found by offset.
+  sq_br_slot_t loop_used_slot;
   logic [1:0] sc_counted;
   logic [1:0] sc_right;
   logic [1:0] sc_right_q;
@@ -860,13 +862,16 @@ module sq_bpu
   logic loop_lost_q;
   logic [LoopEntryBits:0] loop_desync_q;
 
+  assign loop_used_slot = update_i.pred_slots[update_i.meta.loop.slot];
+
   for (genvar s = 0; s < 2; s++) begin : g_sc_event
     assign sc_counted[s] = update_i.valid && update_i.pd.cfi[s].valid &&
         (update_i.pd.cfi[s].kind == SqCfiBranch) &&
         (update_i.pd.cfi[s].offset <= update_i.end_offset) && update_i.pred_slots[s].valid &&
         (update_i.pred_slots[s].offset == update_i.pd.cfi[s].offset) &&
         update_i.meta.sc[s].invert &&
-        !(update_i.meta.loop.used && (update_i.meta.loop.slot == 1'(s)));
+        !(update_i.meta.loop.used && loop_used_slot.valid &&
+          (loop_used_slot.offset == update_i.pd.cfi[s].offset));
     assign sc_right[s] = (update_i.meta.tage[s].taken != update_i.br_taken[s]);
   end
 
@@ -903,6 +908,9 @@ module sq_bpu
   // Tag bits of the BTB response are checked inside the BTB
   logic unused_btb_tag;
   assign unused_btb_tag = ^btb_resp_entry.tag;
+
+  logic unused_loop_kind;
+  assign unused_loop_kind = ^loop_used_slot.kind;
 
   // Assertions
   a_valids_known :
