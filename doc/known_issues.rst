@@ -28,7 +28,8 @@ targets below has had two rounds of work, and the figures are the best measured.
   on ``recurse_small``, ``bytecode_small`` (1.046) and ``bankloop_small``. It is missed on
   ``recurse`` (1.075 times the reference), ``databranch`` (1.172 and 1.285), ``twosite`` (1.364 and
   1.100), ``threebr`` (1.167 and 1.074), ``bytecode`` (1.150) and ``bankloop`` (1.327), and on
-  ``loop_one`` (4.0 and 1.7, 24 and 10 mispredicts against 6), whose S0 holds for aged updates.
+  ``loop_one`` (4.0 and 1.7, 24 and 10 mispredicts against 6), whose loop starts during the reset
+  sweep (see below).
   ``databranch`` moved away from the model in this round: the corrector takes the model from
   27.57 to 23.28 and the design only from 29.58 to 27.27, which has not been traced. With the two
   predictors off, the ``_nolpsc`` rows miss by about as much as before this round (``recurse``
@@ -68,15 +69,11 @@ targets below has had two rounds of work, and the figures are the best measured.
   total stays under its 24 Kbit limit.
 
 - The loop predictor's unit rows ``loop_large`` and ``loop_small`` fail and are tagged
-  ``known_issue`` (77,548 and 74,935 of about 435,000 checks). The testbench's model follows the
+  ``known_issue`` (77,531 and 74,921 of about 435,000 checks). The testbench's model follows the
   specification as it stood before this round's last loop changes (the order in which a block's
   checkpoint takes a confident bound entry, the active entry or another bound entry, the ``since``
   rebase of an out-of-sync checkpoint, and the repair of an idle in-sync count), which the RTL and
-  the specification now carry. The rows also found a design fault that the RTL still has: LOOP_RIGHT,
-  LOOP_WRONG, LOOP_LOST, the usefulness counter and the loop entry's age and confidence are charged
-  to whatever branch the entry holds when the block commits, not to the branch that the block's
-  metadata names, as the specification says. They differ only after the entry was freed or taken by
-  another branch while the block was in flight.
+  the specification now carry.
 - The loop predictor and the statistical corrector add 2,949 flops to the large build (loop
   predictor 2,218, corrector 374, the six counters of the register block 290, BPU and FTQ
   registers 67) against a cap of 3,072, and 1,768 to the small build (loop predictor 1,065,
@@ -92,11 +89,6 @@ Weaknesses
   not advanced. An in-sync entry with no advance in flight takes its committed count again, which
   repairs that, but an entry with advances in flight keeps the wrong count until then (14 of about
   3,800 loop predictions in one ``recurse`` run before the repair was added).
-- The counters SC_INVERT_RIGHT and SC_INVERT_WRONG leave out a slot whose loop prediction was used,
-  comparing the metadata's loop slot, a BTB slot, with the index of the pre-decoded branch, which
-  counts from the block's start. In a block that starts after its BTB slot 0 the two differ, so an
-  inversion can be counted on the wrong branch. This was found by reading the RTL and has not been
-  shown in a run.
 - The indirect predictor hashes only the conditional-branch history, so a dispatch loop whose
   history stays constant (``interp``) cannot be told apart: its indirect jumps mispredict at
   38 per 1,000 instructions in the design and in the reference model.
@@ -112,8 +104,15 @@ Weaknesses
   flop that loads it in the first cycle.
 - The ``loop_one`` rows require an aged update to hold S0 and check their conditional mispredicts
   against the reference model, but they miss that limit (24 and 10 mispredicts against 6, both
-  scored at the design's timing), which has not been traced, and carry ``+known_miss=model``. The repeating-mispredict case of review R15 would therefore be reported as
-  KNOWN with a count near the loop's 4,000 passes, not fail the run.
+  scored at the design's timing) and carry ``+known_miss=model``. The loss comes from the reset
+  sweep, which the reference model does not have. The loop is entered about 50 cycles after reset,
+  while the sweep still clears the BTB and TAGE (256 cycles, 128 small). Until it ends the BPU
+  predicts fall-through and the BTB drops its updates, so every pass is a back-end mispredict of
+  about ten cycles, and the passes predicted before the first BTB write after the sweep mispredict
+  too. These are 22 of the 24 mispredicts (8 of the 10), and the other two are the loop's exit and
+  a branch of the start-up code. From the first BTB hit on, the loop runs at one block per cycle
+  and the aged holds of S0 cost no mispredict. The repeating-mispredict case of review R15 would
+  therefore be reported as KNOWN with a count near the loop's 4,000 passes, not fail the run.
 - A back-end redirect to a 32-bit branch or jump whose first half is the last halfword of a packet
   never gets a micro-op cache line, because a stub leaves out control-flow instructions, so it
   always takes the instruction-cache path. ``penalty_small`` reaches 7 cycles there and
