@@ -1051,6 +1051,41 @@ module tb;
     $display("tb: %0d redirect targets met an aged update", n_aged_after_redirect);
     check(n_aged_after_redirect > 1, "no redirect target met an aged update");
 
+    // Corrector events. Both slots of A's packet were inverted: slot 0's TAGE direction was wrong
+    // and slot 1's right. The slot whose loop prediction was used is left out (2: none used).
+    for (int used_slot = 0; used_slot < 3; used_slot++) begin
+      logic [1:0] counted;
+      tick();
+      update = '0;
+      update.valid = 1'b1;
+      update.pc = PcA;
+      for (int s = 0; s < 2; s++) begin
+        update.pd.cfi[s].valid = 1'b1;
+        update.pd.cfi[s].offset = sq_hw_t'(2 + 4 * s);
+        update.pd.cfi[s].kind = SqCfiBranch;
+        update.pred_slots[s] = '{valid: 1'b1, offset: sq_hw_t'(2 + 4 * s), kind: SqCfiBranch};
+        update.meta.sc[s].valid = 1'b1;
+        update.meta.sc[s].invert = 1'b1;
+        update.meta.tage[s].taken = 1'b1;
+      end
+      update.br_taken = 2'b10;
+      update.taken = 1'b1;
+      update.end_offset = sq_hw_t'(6);
+      if (used_slot < 2) begin
+        update.meta.loop.hit = 1'b1;
+        update.meta.loop.slot = used_slot[0];
+        update.meta.loop.avail = 1'b1;
+        update.meta.loop.used = 1'b1;
+        update.meta.loop.dir = update.br_taken[used_slot];
+      end
+      tick();
+      counted = (used_slot == 0) ? 2'b10 : (used_slot == 1) ? 2'b01 : 2'b11;
+      check(sc_invert_right == (counted & 2'b01) && sc_invert_wrong == (counted & 2'b10),
+            $sformatf("corrector events right %b, wrong %b with the loop used on slot %0d",
+                      sc_invert_right, sc_invert_wrong, used_slot));
+    end
+    $display("tb: corrector event phase done");
+
     $display("tb: %0d blocks, %0d overrides, %0d checks", fires, overrides, checks);
     $display("%0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "tb: %0d checks failed", errors);
