@@ -201,6 +201,29 @@ module tb;
     youngest_ptr = in.youngest;
   endtask
 
+  function automatic bit lookup_differs(lookup_out_t expected);
+    bit bad;
+    bad = lookup_use !== expected.use_slot || lookup_meta.cp !== expected.meta.cp ||
+        lookup_meta.hit !== expected.meta.hit;
+    for (int s = 0; s < 2; s++) if (expected.use_slot[s] && lookup_dir[s] !== expected.dir[s]) bad = 1;
+
+    // Checkpoint of the chosen entry; exit_seen only means something out of sync, and the
+    // prediction fields only for a bound entry
+    if (expected.meta.cp) begin
+      if (lookup_meta.entry !== expected.meta.entry || lookup_meta.spec !== expected.meta.spec ||
+          lookup_meta.in_sync !== expected.meta.in_sync)
+        bad = 1;
+      if (!expected.meta.in_sync && lookup_meta.exit_seen !== expected.meta.exit_seen) bad = 1;
+    end
+    if (expected.meta.hit &&
+        (lookup_meta.slot !== expected.meta.slot ||
+         lookup_meta.confident !== expected.meta.confident ||
+         lookup_meta.avail !== expected.meta.avail || lookup_meta.used !== expected.meta.used))
+      bad = 1;
+    if (expected.meta.avail && lookup_meta.dir !== expected.meta.dir) bad = 1;
+    return bad;
+  endfunction
+
   function automatic void check_lookup(bit count);
     lookup_out_t expected;
     bit bad;
@@ -210,34 +233,43 @@ module tb;
     seen_meta = lookup_meta;
     if (!in.lookup_valid) return;
     checks++;
-    bad = lookup_use !== expected.use_slot || lookup_meta.cp !== expected.meta.cp ||
-        lookup_meta.hit !== expected.meta.hit ||
-        lookup_meta.confident !== expected.meta.confident ||
-        lookup_meta.avail !== expected.meta.avail || lookup_meta.used !== expected.meta.used;
-    for (int s = 0; s < 2; s++) if (expected.use_slot[s] && lookup_dir[s] !== expected.dir[s]) bad = 1;
+    bad = lookup_differs(expected);
 
-    // Checkpoint of the bound or active entry; exit_seen only means something out of sync
-    if (expected.meta.cp) begin
-      if (lookup_meta.entry !== expected.meta.entry || lookup_meta.spec !== expected.meta.spec ||
-          lookup_meta.in_sync !== expected.meta.in_sync)
-        bad = 1;
-      if (!expected.meta.in_sync && lookup_meta.exit_seen !== expected.meta.exit_seen) bad = 1;
+    // Where the specification leaves the active entry open, the model keeps the other
+    // candidates, and the first checkpoint that tells them apart decides
+    if (bad && model.alternatives.size() > 0) begin
+      int primary;
+      int candidates[$];
+      primary = model.active_entry();
+      candidates = model.alternatives;
+      foreach (candidates[i]) begin
+        model.set_active(candidates[i]);
+        expected = model.lookup(in, 1'b0);
+        bad = lookup_differs(expected);
+        if (!bad) break;
+      end
+      if (bad) begin
+        model.set_active(primary);
+        expected = model.lookup(in, 1'b0);
+      end else begin
+        model.alternatives.delete();
+        model.events[EvActiveOpen]++;
+      end
     end
-    if (expected.meta.hit && lookup_meta.slot !== expected.meta.slot) bad = 1;
-    if (expected.meta.avail && lookup_meta.dir !== expected.meta.dir) bad = 1;
     if (bad)
       fail($sformatf(
-           "lookup pc %h slots %p: use %b dir %b meta %p, expected use %b dir %b meta %p",
+           "lookup pc %h slots %p: use %b dir %b meta (%s), expected use %b dir %b meta (%s)",
            in.lookup_pc,
            in.lookup_slots,
            lookup_use,
            lookup_dir,
-           lookup_meta,
+           meta_text(lookup_meta),
            expected.use_slot,
            expected.dir,
-           expected.meta
+           meta_text(expected.meta)
            ));
-    if (bad && expected.meta.cp && !expected.meta.hit)
+    if (bad && expected.meta.cp && lookup_meta.entry !== expected.meta.entry &&
+        test_errors[test_name] <= 10)
       $display("tb: active entry %0d from the %s", model.active, model.active_cause);
   endfunction
 
@@ -246,12 +278,12 @@ module tb;
     u = in.update;
     if (!in.retire_valid || !u.valid) return "no update";
     return {$sformatf(
-        "retire %0d:%0d pc %h cfi %b/%0d/%0d %b/%0d/%0d end %0d taken %b br %b slots %b/%0d/%0d %b/%0d/%0d tage %b%b loop %p",
+        "retire %0d:%0d pc %h cfi %b/%0d/%0d %b/%0d/%0d end %0d taken %b br %b slots %b/%0d/%0d %b/%0d/%0d tage %b%b loop (%s)",
         in.retire_ptr.phase, in.retire_ptr.idx, u.pc, u.pd.cfi[0].valid, u.pd.cfi[0].offset,
         u.pd.cfi[0].kind, u.pd.cfi[1].valid, u.pd.cfi[1].offset, u.pd.cfi[1].kind, u.end_offset,
         u.taken, u.br_taken, u.pred_slots[0].valid, u.pred_slots[0].offset, u.pred_slots[0].kind,
         u.pred_slots[1].valid, u.pred_slots[1].offset, u.pred_slots[1].kind, u.meta.tage[1].taken,
-        u.meta.tage[0].taken, u.meta.loop), $sformatf(
+        u.meta.tage[0].taken, meta_text(u.meta.loop)), $sformatf(
         " meta hit %b slot %b entry %0d spec %0d sync %b conf %b used %b dir %b, entry now valid %b tag match %b offset %0d",
         u.meta.loop.hit, u.meta.loop.slot, u.meta.loop.entry, u.meta.loop.spec,
         u.meta.loop.in_sync, u.meta.loop.confident, u.meta.loop.used, u.meta.loop.dir,
@@ -268,6 +300,32 @@ module tb;
   endtask
 
   // Rest of the cycle: every input driven, every output checked, model and design step
+  // Inputs of each cycle between +trace_from and +trace_to, for debug
+  int unsigned trace_from;
+  int unsigned trace_to;
+
+  function automatic void trace_cycle();
+    string line;
+    line = $sformatf("trace %0d: active %b/%0d", cycles, model.active_valid, model.active);
+    if (in.lookup_valid)
+      line = {line, $sformatf(" | lookup %h slots %b/%0d/%0d %b/%0d/%0d -> %s", in.lookup_pc,
+                              in.lookup_slots[0].valid, in.lookup_slots[0].offset,
+                              in.lookup_slots[0].kind, in.lookup_slots[1].valid,
+                              in.lookup_slots[1].offset, in.lookup_slots[1].kind,
+                              meta_text(lookup_meta))};
+    if (in.advance_valid)
+      line = {line, $sformatf(" | advance %0d:%0d taken %b end %0d", in.advance_ptr.phase,
+                              in.advance_ptr.idx, in.advance_pred.taken,
+                              in.advance_pred.end_offset)};
+    if (in.restore_valid)
+      line = {line, $sformatf(" | restore %0d:%0d end %0d taken %b empty %b meta %s",
+                              in.restore_ptr.phase, in.restore_ptr.idx, in.restore_end,
+                              in.restore_taken, in.restore_empty, meta_text(in.restore_meta))};
+    if (in.retire_valid) line = {line, " | ", describe_update()};
+    line = {line, $sformatf(" | youngest %0d:%0d", in.youngest.phase, in.youngest.idx)};
+    $display("%s", line);
+  endfunction
+
   task automatic finish_cycle();
     perf_out_t expected;
     entry_t prior;
@@ -275,6 +333,7 @@ module tb;
     #1;
     check_lookup(1'b1);
     if (in.lookup_valid && lookup_meta.used) dut_used++;
+    if (cycles >= trace_from && cycles <= trace_to) trace_cycle();
     prior = model.state[in.update.meta.loop.entry];
     expected = model.step(in);
     checks++;
@@ -311,13 +370,16 @@ module tb;
   endtask
 
   // ---------------------------------------------------------------------------------------------
-  // Directed stimulus: blocks of one conditional branch, retired in order from a queue
+  // Directed stimulus: blocks of one or two conditional branches, retired in order from a queue
 
   typedef struct {
     sq_ftq_ptr_t ptr;
     sq_vaddr_t pc;
-    int unsigned offset;
+    sq_br_slot_t [1:0] slots;
+    sq_pd_summary_t pd;
     bit taken;
+    int unsigned end_offset;
+    bit empty;
     sq_loop_meta_t meta;
   } hand_block_t;
 
@@ -349,68 +411,98 @@ module tb;
   localparam int unsigned OffE = 2;
   localparam int unsigned OffE2 = 7;
 
-  task automatic hand_lookup(sq_ftq_ptr_t ptr, sq_vaddr_t pc, int unsigned offset, bit taken,
-                             bit advance = 1'b1);
+  function automatic sq_br_slot_t [1:0] two_branches(int unsigned first, int unsigned second);
+    sq_br_slot_t [1:0] slots;
+    slots = one_branch(first);
+    slots[1].valid = 1'b1;
+    slots[1].offset = sq_hw_t'(second);
+    slots[1].kind = SqCfiBranch;
+    return slots;
+  endfunction
+
+  // Block in S1 with its pointer allocated now, whose BTB slots are the given ones and whose
+  // pre-decoded branches are those of branches; an armed retirement goes in the same cycle
+  task automatic hand_block_full(sq_ftq_ptr_t ptr, sq_vaddr_t pc, sq_br_slot_t [1:0] slots,
+                                 sq_br_slot_t [1:0] branches, bit taken, int unsigned end_offset);
+    hand_block_t block;
     in.lookup_valid = 1'b1;
     in.lookup_pc = pc;
-    in.lookup_slots = one_branch(offset);
-    in.advance_valid = advance;
+    in.lookup_slots = slots;
+    in.advance_valid = 1'b1;
     in.advance_ptr = ptr;
-    in.advance_pred = pred_of(in.lookup_slots, taken, taken ? offset : LastHw);
-  endtask
-
-  // Block in S1 with its pointer allocated now; an armed retirement goes in the same cycle
-  task automatic hand_block_at(sq_ftq_ptr_t ptr, sq_vaddr_t pc, int unsigned offset, bit taken);
-    hand_block_t block;
-    hand_lookup(ptr, pc, offset, taken);
+    in.advance_pred = pred_of(slots, taken, end_offset);
     cycle();
     block.ptr = ptr;
     block.pc = pc;
-    block.offset = offset;
+    block.slots = slots;
+    block.pd = '0;
+    for (int j = 0; j < 2; j++) begin
+      block.pd.cfi[j].valid = branches[j].valid;
+      block.pd.cfi[j].offset = branches[j].offset;
+      block.pd.cfi[j].kind = branches[j].kind;
+    end
     block.taken = taken;
+    block.end_offset = end_offset;
+    block.empty = 1'b0;
     block.meta = seen_meta;
     hand_q.push_back(block);
     last_ptr = ptr;
+  endtask
+
+  task automatic hand_block_at(sq_ftq_ptr_t ptr, sq_vaddr_t pc, int unsigned offset, bit taken);
+    hand_block_full(ptr, pc, one_branch(offset), one_branch(offset), taken,
+                    taken ? offset : LastHw);
   endtask
 
   task automatic hand_block(sq_vaddr_t pc, int unsigned offset, bit taken);
     hand_block_at(take_ptr(), pc, offset, taken);
   endtask
 
-  function automatic sq_pred_update_t make_update(sq_vaddr_t pc, int unsigned offset, bit taken,
-                                                  bit tage_taken, sq_loop_meta_t meta);
+  // A block whose BTB entry misses the branch, which falls through
+  task automatic hand_block_miss(sq_vaddr_t pc, int unsigned offset);
+    hand_block_full(take_ptr(), pc, '0, one_branch(offset), 1'b0, LastHw);
+  endtask
+
+  // Commit update of a queued block. TAGE gave each slot the branch's outcome, flipped where
+  // tage_wrong says so.
+  function automatic sq_pred_update_t make_update(hand_block_t block, bit [1:0] tage_wrong);
     sq_pred_update_t u;
     u = '0;
-    u.valid = 1'b1;
-    u.pc = pc;
-    u.pd.cfi[0].valid = 1'b1;
-    u.pd.cfi[0].offset = sq_hw_t'(offset);
-    u.pd.cfi[0].kind = SqCfiBranch;
-    u.taken = taken;
-    u.end_offset = sq_hw_t'(taken ? offset : LastHw);
-    u.br_taken[0] = taken;
-    u.pred_slots = one_branch(offset);
-    u.meta.tage[0].taken = tage_taken;
-    u.meta.loop = meta;
-    u.meta.loop.other_dir = tage_taken;
+    u.valid = !block.empty;
+    u.pc = block.pc;
+    u.pd = block.pd;
+    u.taken = block.taken;
+    u.end_offset = sq_hw_t'(block.end_offset);
+    for (int j = 0; j < 2; j++)
+      u.br_taken[j] = block.taken && block.pd.cfi[j].valid &&
+          block.pd.cfi[j].offset == sq_hw_t'(block.end_offset);
+    u.pred_slots = block.slots;
+    for (int s = 0; s < 2; s++)
+      u.meta.tage[s].taken = (block.taken && block.slots[s].offset == sq_hw_t'(block.end_offset)) ^
+          tage_wrong[s];
+    u.meta.loop = block.meta;
+    u.meta.loop.other_dir = u.meta.tage[block.meta.slot].taken;
     return u;
   endfunction
 
   // Retirement of the oldest queued block in the next cycle; TAGE right unless asked otherwise
-  function automatic void arm_retire(bit tage_wrong = 1'b0);
+  function automatic void arm_retire(bit [1:0] tage_wrong = 2'b00);
     hand_block_t block;
     block = hand_q.pop_front();
     in.retire_valid = 1'b1;
     in.retire_ptr = block.ptr;
-    in.update = make_update(block.pc, block.offset, block.taken, block.taken ^ tage_wrong,
-                            block.meta);
+    in.update = make_update(block, tage_wrong);
   endfunction
 
-  task automatic drain();
-    while (hand_q.size() > 0) begin
+  task automatic retire_blocks(int unsigned count);
+    repeat (count) begin
       arm_retire();
       cycle();
     end
+  endtask
+
+  task automatic drain();
+    retire_blocks(hand_q.size());
   endtask
 
   task automatic retire_through(sq_ftq_ptr_t ptr);
@@ -423,7 +515,8 @@ module tb;
     end
   endtask
 
-  // Redirect naming ptr, then its restore in the next cycle
+  // Redirect naming ptr, then its restore in the next cycle. The named block keeps the corrected
+  // outcome for its retirement.
   task automatic hand_redirect(sq_ftq_ptr_t ptr, int unsigned end_offset, bit taken, bit empty);
     int index;
     cycle();
@@ -438,6 +531,12 @@ module tb;
     in.restore_end = sq_hw_t'(end_offset);
     in.restore_taken = taken;
     in.restore_empty = empty;
+    if (empty) begin
+      hand_q[index].empty = 1'b1;
+    end else begin
+      hand_q[index].taken = taken;
+      hand_q[index].end_offset = end_offset;
+    end
     cycle();
   endtask
 
@@ -457,11 +556,59 @@ module tb;
            ));
   endfunction
 
+  // Checkpoint of the last lookup, exit_seen only out of sync
+  function automatic void expect_cp(string what, int unsigned entry, bit hit, int unsigned spec,
+                                    bit in_sync, bit exit_seen = 1'b0);
+    checks++;
+    if (seen_meta.cp !== 1'b1 || seen_meta.entry !== LoopEntryBits'(entry) ||
+        seen_meta.hit !== hit || seen_meta.spec !== LoopCountBits'(spec) ||
+        seen_meta.in_sync !== in_sync || (!in_sync && seen_meta.exit_seen !== exit_seen))
+      fail($sformatf(
+           "%s: meta (%s), expected entry %0d hit %b spec %0d in_sync %b exit_seen %b",
+           what,
+           meta_text(seen_meta),
+           entry,
+           hit,
+           spec,
+           in_sync,
+           exit_seen
+           ));
+  endfunction
+
   // Entry for a branch, allocated in sync: its exit retires while it is the youngest block
   task automatic allocate_in_sync(sq_vaddr_t pc, int unsigned offset);
     hand_block(pc, offset, 1'b0);
-    arm_retire(1'b1);
+    arm_retire(2'b01);
     cycle();
+  endtask
+
+  // A confident entry of trip 1, in sync and active, with nothing in flight
+  task automatic make_confident(sq_vaddr_t pc, int unsigned offset);
+    allocate_in_sync(pc, offset);
+    repeat (4) begin
+      hand_block(pc, offset, 1'b1);
+      hand_block(pc, offset, 1'b0);
+      drain();
+    end
+    hand_block(pc, offset, 1'b1);
+    expect_true(seen_meta.hit && seen_meta.confident && seen_meta.avail,
+                "confident after four equal trips");
+    hand_block(pc, offset, 1'b0);
+    drain();
+  endtask
+
+  // Two blocks of the confident C, then one of the branch at pc, then a redirect of the second
+  // C block to its exit. The branch's last advance is squashed, so it leaves sync with the C
+  // block as its marker.
+  task automatic squash_after_c(sq_vaddr_t pc, int unsigned offset, output sq_ftq_ptr_t marker);
+    hand_block(PcC, OffC, 1'b1);
+    hand_block(PcC, OffC, 1'b1);
+    marker = last_ptr;
+    expect_true(seen_meta.hit && seen_meta.confident && seen_meta.in_sync,
+                "confident C leads its block");
+    hand_block(pc, offset, 1'b1);
+    hand_redirect(marker, LastHw, 1'b0, 1'b0);
+    expect_true(seen_desync == 1, "one entry leaves sync at the redirect of a C block");
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -474,14 +621,15 @@ module tb;
     test_name = "restore";
     do_reset();
     allocate_in_sync(PcA, OffA);
-    allocate_in_sync(PcC, OffC);
+    make_confident(PcC, OffC);
 
+    // A's second block checkpoints A, which is then active and bound
     for (int variant = 0; variant < 4; variant++) begin
       hand_block(PcA, OffA, 1'b1);
-      expect_true(seen_meta.hit && seen_meta.in_sync, "entry in sync before the restore");
       hand_block(PcA, OffA, 1'b1);
       named = last_ptr;
       meta = seen_meta;
+      expect_true(meta.hit && meta.entry == 0 && meta.in_sync, "A checkpointed in sync");
       hand_block(PcA, OffA, 1'b1);
       unique case (variant)
         0: begin
@@ -503,18 +651,18 @@ module tb;
       endcase
       expect_true(seen_desync == 0, "restore of the bound entry counts no desync");
       hand_block(PcA, OffA, 1'b1);
-      expect_meta($sformatf("after restore variant %0d", variant), 1'b1, expected_spec, 1'b1);
+      expect_cp($sformatf("after restore variant %0d", variant), 0, 1'b1, expected_spec, 1'b1);
     end
+    drain();
 
-    // A redirect of a block bound to another entry, before the entry's last advancer, takes the
-    // entry out of sync
-    hand_block(PcC, OffC, 1'b1);
-    named = last_ptr;
+    // C's restore leaves C active in sync; A lost its last advance, and its next block counts
+    // from 0 after the marker
+    squash_after_c(PcA, OffA, named);
     hand_block(PcA, OffA, 1'b1);
-    hand_redirect(named, LastHw, 1'b0, 1'b0);
-    expect_true(seen_desync == 1, "squashed last advancer counts one desync");
+    expect_cp("C active after its restore", 1, 1'b0, 0, 1'b1);
     hand_block(PcA, OffA, 1'b1);
-    expect_meta("after the squash of the last advancer", 1'b1, 0, 1'b0);
+    expect_cp("A out of sync after the squash of its last advancer", 0, 1'b1, 1, 1'b0);
+    drain();
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -522,63 +670,97 @@ module tb;
 
   task automatic test_marker();
     sq_ftq_ptr_t named;
-    int unsigned committed;
     test_name = "marker";
     do_reset();
     allocate_in_sync(PcB, OffB);
-    allocate_in_sync(PcC, OffC);
-    committed = 0;
+    make_confident(PcC, OffC);
 
-    // Count since the marker added to the committed count
+    // Count since the marker added to the committed count: two passes before it, two after
     hand_block(PcB, OffB, 1'b1);
-    expect_meta("first block", 1'b1, 0, 1'b1);
-    hand_block(PcC, OffC, 1'b1);
-    named = last_ptr;
     hand_block(PcB, OffB, 1'b1);
-    hand_redirect(named, LastHw, 1'b0, 1'b0);
-    expect_true(seen_desync == 1, "one entry leaves sync");
+    expect_cp("B in sync", 0, 1'b1, 1, 1'b1);
+    squash_after_c(PcB, OffB, named);
     hand_block(PcB, OffB, 1'b1);
-    expect_meta("first block after the marker", 1'b1, 0, 1'b0);
+    hand_block(PcB, OffB, 1'b1);
+    expect_cp("second block after the marker", 0, 1'b1, 1, 1'b0);
     expect_true(seen_use == 2'b00, "no prediction out of sync");
-    hand_block(PcB, OffB, 1'b1);
-    expect_meta("second block after the marker", 1'b1, 1, 1'b0);
     retire_through(named);
-    committed = 1;
     hand_block(PcB, OffB, 1'b1);
-    expect_meta("after the resync", 1'b1, committed + 2, 1'b1);
+    expect_cp("resync at the marker", 0, 1'b1, 2 + 2, 1'b1);
 
     // Count alone after an exit since the marker
-    hand_block(PcC, OffC, 1'b1);
-    named = last_ptr;
-    hand_block(PcB, OffB, 1'b1);
-    hand_redirect(named, LastHw, 1'b0, 1'b0);
-    expect_true(seen_desync == 1, "one entry leaves sync again");
+    squash_after_c(PcB, OffB, named);
     hand_block(PcB, OffB, 1'b0);
     hand_block(PcB, OffB, 1'b1);
-    expect_meta("after an exit since the marker", 1'b1, 0, 1'b0);
+    expect_cp("after an exit since the marker", 0, 1'b1, 0, 1'b0, 1'b1);
     retire_through(named);
     hand_block(PcB, OffB, 1'b1);
-    expect_meta("resync after an exit", 1'b1, 1, 1'b1);
+    expect_cp("resync after an exit", 0, 1'b1, 1, 1'b1);
 
-    // Resync in the cycle of a lookup and an advance of the same entry
-    hand_block(PcC, OffC, 1'b1);
-    named = last_ptr;
+    // Resync in the cycle of a lookup and an advance of the same entry. B's exit and its two
+    // continuing blocks after it retire before the marker.
+    squash_after_c(PcB, OffB, named);
     hand_block(PcB, OffB, 1'b1);
-    hand_redirect(named, LastHw, 1'b0, 1'b0);
-    hand_block(PcB, OffB, 1'b1);
-    expect_meta("one block after the marker", 1'b1, 0, 1'b0);
     while (hand_q[0].ptr != named) begin
       arm_retire();
       cycle();
     end
-    // Committed continuing outcomes since the exit: the two blocks after it
-    committed = 2;
     arm_retire();
     hand_block(PcB, OffB, 1'b1);
-    expect_meta("lookup in the resync cycle sees the entry as it was", 1'b1, 1, 1'b0);
+    expect_cp("lookup in the resync cycle sees the entry as it was", 0, 1'b1, 1, 1'b0);
     expect_true(seen_use == 2'b00, "no prediction in the resync cycle");
     hand_block(PcB, OffB, 1'b1);
-    expect_meta("resync then advance", 1'b1, committed + 1 + 1, 1'b1);
+    expect_cp("resync then advance", 0, 1'b1, 2 + 1 + 1, 1'b1);
+    drain();
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Restore of an out-of-sync checkpoint after its entry resynced: rebased with the count since
+  // the resync, or out of sync when an exit committed since
+
+  task automatic test_rebase();
+    sq_ftq_ptr_t marker;
+    sq_ftq_ptr_t named;
+    test_name = "rebase";
+    do_reset();
+    allocate_in_sync(PcB, OffB);
+    make_confident(PcC, OffC);
+    hand_block(PcB, OffB, 1'b1);
+    hand_block(PcB, OffB, 1'b1);
+    drain();
+
+    // Two committed passes before the marker and three advances after it, the second of them
+    // named, and one of them committed after the resync
+    squash_after_c(PcB, OffB, marker);
+    hand_block(PcB, OffB, 1'b1);
+    hand_block(PcB, OffB, 1'b1);
+    named = last_ptr;
+    expect_cp("named block out of sync", 0, 1'b1, 1, 1'b0);
+    hand_block(PcB, OffB, 1'b1);
+    retire_through(marker);
+    retire_blocks(1);
+    hand_redirect(named, OffB, 1'b1, 1'b0);
+    expect_true(seen_desync == 0, "rebased restore counts no desync");
+    hand_block(PcB, OffB, 1'b1);
+    expect_cp("rebased on the count since the resync", 0, 1'b1, 2 + 1 + 1, 1'b1);
+    drain();
+
+    // The same with an exit before the named block that the BTB missed, which commits after
+    // the resync without having advanced the entry
+    squash_after_c(PcB, OffB, marker);
+    hand_block(PcB, OffB, 1'b1);
+    hand_block_miss(PcB, OffB);
+    hand_block(PcB, OffB, 1'b1);
+    named = last_ptr;
+    expect_cp("named block out of sync, no exit seen", 0, 1'b1, 1, 1'b0);
+    hand_block(PcB, OffB, 1'b1);
+    retire_through(marker);
+    retire_blocks(2);
+    hand_redirect(named, OffB, 1'b1, 1'b0);
+    expect_true(seen_desync == 1, "restore without a count since the resync takes B out of sync");
+    hand_block(PcB, OffB, 1'b1);
+    expect_cp("out of sync at the named block", 0, 1'b1, 0, 1'b0);
+    drain();
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -595,18 +777,19 @@ module tb;
     // S1 holds d5 and S0 already allocated d6, the youngest block, while d0 allocates the entry
     s1_ptr = take_ptr();
     s0_ptr = take_ptr();
-    arm_retire(1'b1);
+    arm_retire(2'b01);
     hand_block_at(s1_ptr, PcD, OffD, 1'b1);
     expect_meta("block in S1 at the allocation", 1'b0, 0, 1'b0);
     hand_block_at(s0_ptr, PcD, OffD, 1'b1);
-    expect_meta("marker block", 1'b1, 0, 1'b0);
+    expect_cp("marker block", 0, 1'b1, 0, 1'b0);
     hand_block(PcD, OffD, 1'b1);
-    expect_meta("block after the marker", 1'b1, 0, 1'b0);
+    expect_cp("block after the marker", 0, 1'b1, 0, 1'b0);
     hand_block(PcD, OffD, 1'b1);
-    expect_meta("second block after the marker", 1'b1, 1, 1'b0);
+    expect_cp("second block after the marker", 0, 1'b1, 1, 1'b0);
     retire_through(s0_ptr);
     hand_block(PcD, OffD, 1'b1);
-    expect_meta("resync at the marker", 1'b1, 6 + 2, 1'b1);
+    expect_cp("resync at the marker", 0, 1'b1, 6 + 2, 1'b1);
+    drain();
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -615,8 +798,6 @@ module tb;
   task automatic test_aging();
     sq_vaddr_t fill_pc[MaxLoopEntries];
     sq_vaddr_t new_pc;
-    sq_ftq_ptr_t ptr;
-    sq_pred_update_t u;
     test_name = "aging";
     do_reset();
     for (int i = 0; i < Entries; i++) begin
@@ -624,63 +805,44 @@ module tb;
       allocate_in_sync(fill_pc[i], OffE);
     end
     hand_block(fill_pc[Entries-1], OffE, 1'b1);
-    expect_true(seen_meta.hit && seen_meta.entry == LoopEntryBits'(Entries - 1),
-                "last filled branch in the last entry");
+    expect_cp("last filled branch in the last entry", Entries - 1, 1'b1, 0, 1'b1);
     drain();
 
     // No entry at age 0: seven allocations only age the table
     for (int k = 0; k < 7; k++) begin
       new_pc = PcNew + sq_vaddr_t'(k * 32);
       hand_block(new_pc, OffE, 1'b0);
-      arm_retire(1'b1);
+      arm_retire(2'b01);
       cycle();
       hand_block(new_pc, OffE, 1'b1);
       expect_meta($sformatf("aging step %0d allocates nothing", k), 1'b0, 0, 1'b0);
       drain();
     end
 
-    // The eighth takes entry 0, and wins over an advance of entry 0 in the same cycle
+    // The eighth takes entry 0, and wins over an advance of the old branch of entry 0 in the
+    // same cycle, whose block becomes the new entry's marker
     new_pc = PcNew + sq_vaddr_t'(7 * 32);
     hand_block(new_pc, OffE, 1'b0);
-    arm_retire(1'b1);
+    arm_retire(2'b01);
     hand_block(fill_pc[0], OffE, 1'b1);
-    expect_true(seen_meta.hit && seen_meta.entry == 0, "old branch of entry 0 bound");
+    expect_true(seen_meta.cp && seen_meta.entry == LoopEntryBits'(Entries - 1) && !seen_meta.hit,
+                "last filled entry still active");
     hand_block(new_pc, OffE, 1'b1);
-    expect_true(seen_meta.hit && seen_meta.entry == 0 && seen_meta.spec == 0,
-                "new branch in entry 0");
+    hand_block(new_pc, OffE, 1'b1);
+    expect_cp("new branch in entry 0, one advance after the marker", 0, 1'b1, 1, 1'b0);
     hand_block(fill_pc[0], OffE, 1'b1);
     expect_meta("old branch of entry 0 replaced", 1'b0, 0, 1'b0);
 
     // A trained entry is not a victim: entry 1 is trained and freed, the new branch takes entry 2
     drain();
-    ptr = take_ptr();
-    in.lookup_valid = 1'b1;
-    in.lookup_pc = fill_pc[1];
-    in.lookup_slots = one_branch(OffE);
-    in.lookup_slots[1].valid = 1'b1;
-    in.lookup_slots[1].offset = sq_hw_t'(OffE2);
-    in.lookup_slots[1].kind = SqCfiBranch;
-    in.advance_valid = 1'b1;
-    in.advance_ptr = ptr;
-    in.advance_pred = pred_of(in.lookup_slots, 1'b0, LastHw);
-    cycle();
-    u = make_update(fill_pc[1], OffE, 1'b0, 1'b1, seen_meta);
-    u.pd.cfi[1].valid = 1'b1;
-    u.pd.cfi[1].offset = sq_hw_t'(OffE2);
-    u.pd.cfi[1].kind = SqCfiBranch;
-    u.pred_slots = one_branch(OffE);
-    u.pred_slots[1].valid = 1'b1;
-    u.pred_slots[1].offset = sq_hw_t'(OffE2);
-    u.pred_slots[1].kind = SqCfiBranch;
-    u.meta.tage[1].taken = 1'b1;
-    in.retire_valid = 1'b1;
-    in.retire_ptr = ptr;
-    in.update = u;
+    hand_block_full(take_ptr(), fill_pc[1], two_branches(OffE, OffE2), two_branches(OffE, OffE2),
+                    1'b0, LastHw);
+    arm_retire(2'b11);
     cycle();
     hand_block(fill_pc[1], OffE, 1'b1);
     expect_meta("entry freed at an exit with a zero count", 1'b0, 0, 1'b0);
     hand_block(fill_pc[1], OffE2, 1'b1);
-    expect_true(seen_meta.hit && seen_meta.entry == 2, "second branch of the block in entry 2");
+    expect_cp("second branch of the block in entry 2, in sync", 2, 1'b1, 0, 1'b1);
 
     // Entry 3 counts to the limit: spec saturates, and the 1024th continuing commit frees it.
     // Block i retires in the cycle of block i + 1's lookup.
@@ -688,19 +850,18 @@ module tb;
     for (int i = 0; i <= CountMax + 2; i++) begin
       if (hand_q.size() > 0) arm_retire();
       hand_block(fill_pc[3], OffE, 1'b1);
-      if (i <= CountMax + 1)
-        expect_meta($sformatf("count %0d", i), 1'b1, (i > CountMax) ? CountMax : i, 1'b1);
-      else expect_meta("freed at count overflow", 1'b0, 0, 1'b0);
+      if (i > CountMax + 1) expect_meta("freed at count overflow", 1'b0, 0, 1'b0);
+      else if (i > 0)
+        expect_cp($sformatf("count %0d", i), 3, 1'b1, (i > CountMax) ? CountMax : i, 1'b1);
     end
+    drain();
   endtask
 
   // ---------------------------------------------------------------------------------------------
   // Perf events follow the prediction's slot, also when its entry was freed or reused since
 
   task automatic test_perf_attribution();
-    sq_ftq_ptr_t ptr;
     sq_loop_meta_t meta;
-    sq_pred_update_t u;
     test_name = "perf attribution";
     do_reset();
 
@@ -718,11 +879,8 @@ module tb;
     expect_true(seen_meta.avail && !seen_meta.used, "held back at reset");
     hand_block(PcA, OffE2, 1'b1);
     hand_block(PcA, OffE2, 1'b0);
-    arm_retire();
-    cycle();
-    arm_retire();
-    cycle();
-    arm_retire(1'b1);
+    retire_blocks(2);
+    arm_retire(2'b01);
     cycle();
 
     // Two passes, the second with no continuing outcome, then one block of X used and right
@@ -738,67 +896,35 @@ module tb;
     hand_block(PcA, OffE, 1'b1);
 
     // One block with both branches: Y not taken, X taken, X predicted from slot 1
-    ptr = take_ptr();
-    in.lookup_valid = 1'b1;
-    in.lookup_pc = PcA;
-    in.lookup_slots = one_branch(OffE);
-    in.lookup_slots[1].valid = 1'b1;
-    in.lookup_slots[1].offset = sq_hw_t'(OffE2);
-    in.lookup_slots[1].kind = SqCfiBranch;
-    in.advance_valid = 1'b1;
-    in.advance_ptr = ptr;
-    in.advance_pred = pred_of(in.lookup_slots, 1'b1, OffE2);
-    u = '0;
-    u.pred_slots = in.lookup_slots;
-    cycle();
+    hand_block_full(take_ptr(), PcA, two_branches(OffE, OffE2), two_branches(OffE, OffE2), 1'b1,
+                    OffE2);
     meta = seen_meta;
     expect_true(meta.hit && meta.slot == 1'b1 && meta.entry == 0 && meta.used && meta.dir,
                 "X predicted from slot 1");
 
     // X's two exits retire, the second with a zero count, and free entry 0
-    for (int i = 0; i < 4; i++) begin
-      arm_retire();
-      cycle();
-    end
+    retire_blocks(4);
     hand_block(PcA, OffE2, 1'b1);
     expect_meta("X freed", 1'b0, 0, 1'b0);
 
     // The continuing block of X was used and right
-    arm_retire();
-    cycle();
+    retire_blocks(1);
     expect_true(perf_right_seen == 2'b01 && perf_wrong_seen == 2'b00,
                 $sformatf("used and right after the free: right %b wrong %b", perf_right_seen,
                           perf_wrong_seen));
 
     // Y allocates entry 0
-    arm_retire(1'b1);
+    arm_retire(2'b01);
     cycle();
     hand_block(PcA, OffE, 1'b1);
     expect_true(seen_meta.hit && seen_meta.entry == 0, "Y in entry 0");
 
     // The block of both branches: the prediction was for X, which is CFI 1
-    u.valid = 1'b1;
-    u.pc = PcA;
-    u.pd.cfi[0].valid = 1'b1;
-    u.pd.cfi[0].offset = sq_hw_t'(OffE);
-    u.pd.cfi[0].kind = SqCfiBranch;
-    u.pd.cfi[1].valid = 1'b1;
-    u.pd.cfi[1].offset = sq_hw_t'(OffE2);
-    u.pd.cfi[1].kind = SqCfiBranch;
-    u.taken = 1'b1;
-    u.end_offset = sq_hw_t'(OffE2);
-    u.br_taken = 2'b10;
-    u.meta.tage[0].taken = 1'b0;
-    u.meta.tage[1].taken = 1'b1;
-    u.meta.loop = meta;
-    u.meta.loop.other_dir = 1'b1;
-    in.retire_valid = 1'b1;
-    in.retire_ptr = ptr;
-    in.update = u;
-    cycle();
+    retire_blocks(1);
     expect_true(perf_right_seen == 2'b10 && perf_wrong_seen == 2'b00,
                 $sformatf("used and right on CFI 1 after entry 0 was reused: right %b wrong %b",
                           perf_right_seen, perf_wrong_seen));
+    drain();
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -812,22 +938,20 @@ module tb;
     test_name = "wrap";
     do_reset();
     allocate_in_sync(PcB, OffB);
-    allocate_in_sync(PcC, OffC);
+    make_confident(PcC, OffC);
     committed = 0;
     crossings = 0;
     for (int round = 0; round < 20 * FtqEntries / 5; round++) begin
-      hand_block(PcC, OffC, 1'b1);
-      named = last_ptr;
-      hand_block(PcB, OffB, 1'b1);
-      hand_redirect(named, LastHw, 1'b0, 1'b0);
-      expect_true(seen_desync == 1, "one entry leaves sync");
+      squash_after_c(PcB, OffB, named);
       count = 1 + round % 4;
       for (int i = 0; i < count; i++) begin
         hand_block(PcB, OffB, 1'b1);
         if (last_ptr.phase != named.phase) crossings++;
-        expect_meta("out of sync", 1'b1, i, 1'b0);
+        if (i == 0) expect_cp("C active after its restore", 1, 1'b0, 0, 1'b1);
+        else expect_cp("out of sync", 0, 1'b1, i, 1'b0);
       end
-      // Every earlier block of the branch continued
+
+      // B never exits, so every B block before the marker counts
       while (hand_q[0].ptr != named) begin
         if (hand_q[0].pc == PcB) committed++;
         arm_retire();
@@ -836,30 +960,14 @@ module tb;
       arm_retire();
       cycle();
       hand_block(PcB, OffB, 1'b1);
-      expect_meta($sformatf("resync in round %0d", round), 1'b1, committed + count, 1'b1);
+      expect_cp($sformatf("resync in round %0d", round), 0, 1'b1, committed + count, 1'b1);
     end
     expect_true(crossings >= 4, $sformatf("only %0d advances across the wrap", crossings));
+    drain();
   endtask
 
   // ---------------------------------------------------------------------------------------------
   // Checkpoint of the active entry: a block bound to no entry restores the loop entry
-
-  function automatic void expect_checkpoint(string what, int unsigned entry, int unsigned spec,
-                                            bit in_sync, bit exit_seen);
-    checks++;
-    if (seen_meta.cp !== 1'b1 || seen_meta.hit !== 1'b0 ||
-        seen_meta.entry !== LoopEntryBits'(entry) || seen_meta.spec !== LoopCountBits'(spec) ||
-        seen_meta.in_sync !== in_sync || (!in_sync && seen_meta.exit_seen !== exit_seen))
-      fail($sformatf(
-           "%s: meta %p, expected the active entry %0d spec %0d in_sync %b exit_seen %b",
-           what,
-           seen_meta,
-           entry,
-           spec,
-           in_sync,
-           exit_seen
-           ));
-  endfunction
 
   task automatic test_active();
     sq_ftq_ptr_t named;
@@ -867,46 +975,39 @@ module tb;
     test_name = "active entry";
     do_reset();
     allocate_in_sync(PcB, OffB);
-    allocate_in_sync(PcC, OffC);
+    make_confident(PcC, OffC);
 
     // In sync: the body block's redirect puts the loop entry back from the body's checkpoint
     hand_block(PcB, OffB, 1'b1);
     hand_block(PcD, OffD, 1'b0);
-    expect_checkpoint("body block in sync", 0, 1, 1'b1, 1'b0);
+    expect_cp("body block in sync", 0, 1'b0, 1, 1'b1);
     named = last_ptr;
     hand_block(PcB, OffB, 1'b1);
     hand_block(PcD, OffD, 1'b0);
-    hand_redirect(named, LastHw, 1'b0, 1'b0);
+    hand_redirect(named, OffD, 1'b1, 1'b0);
     expect_true(seen_desync == 0, "restore of the active entry counts no desync");
     hand_block(PcB, OffB, 1'b1);
-    expect_meta("loop block after the body's redirect", 1'b1, 1, 1'b1);
+    expect_cp("loop block after the body's redirect", 0, 1'b1, 1, 1'b1);
     drain();
 
     // Out of sync: the entry keeps its marker and takes the checkpoint's spec and exit_seen
-    hand_block(PcC, OffC, 1'b1);
-    marker = last_ptr;
+    squash_after_c(PcB, OffB, marker);
     hand_block(PcB, OffB, 1'b1);
-    hand_redirect(marker, LastHw, 1'b0, 1'b0);
-    expect_true(seen_desync == 1, "loop entry leaves sync at the other entry's restore");
-    hand_block(PcB, OffB, 1'b1);
-    expect_meta("first loop block after the marker", 1'b1, 0, 1'b0);
     hand_block(PcD, OffD, 1'b0);
-    expect_checkpoint("body block out of sync", 0, 1, 1'b0, 1'b0);
+    expect_cp("body block out of sync", 0, 1'b0, 1, 1'b0, 1'b0);
     named = last_ptr;
     hand_block(PcB, OffB, 1'b0);
     hand_block(PcB, OffB, 1'b1);
-    expect_true(seen_meta.hit && seen_meta.exit_seen && !seen_meta.in_sync,
-                "exit seen after the marker");
-    hand_redirect(named, LastHw, 1'b0, 1'b0);
+    expect_cp("exit seen after the marker", 0, 1'b1, 0, 1'b0, 1'b1);
+    hand_redirect(named, OffD, 1'b1, 1'b0);
     expect_true(seen_desync == 0, "out-of-sync restore counts no desync");
     hand_block(PcB, OffB, 1'b1);
-    expect_meta("loop block after the out-of-sync restore", 1'b1, 1, 1'b0);
-    expect_true(!seen_meta.exit_seen, "exit_seen taken from the checkpoint");
+    expect_cp("loop block after the out-of-sync restore", 0, 1'b1, 1, 1'b0, 1'b0);
 
     // The marker's retirement resyncs it: two committed passes before the marker, two after
     retire_through(marker);
     hand_block(PcB, OffB, 1'b1);
-    expect_meta("resync at the kept marker", 1'b1, 4, 1'b1);
+    expect_cp("resync at the kept marker", 0, 1'b1, 2 + 2, 1'b1);
     drain();
   endtask
 
@@ -923,21 +1024,16 @@ module tb;
       used_seen &= seen_meta.used;
       avail_seen &= seen_meta.avail;
     end
-    arm_retire();
-    cycle();
-    arm_retire();
-    cycle();
-    arm_retire(tage_misses_exit);
+    retire_blocks(2);
+    arm_retire({1'b0, tage_misses_exit});
     cycle();
   endtask
 
   // Retirement of the oldest block with the opposite outcome, which TAGE got right
   task automatic retire_flipped();
-    hand_block_t block;
-    block = hand_q.pop_front();
-    in.retire_valid = 1'b1;
-    in.retire_ptr = block.ptr;
-    in.update = make_update(block.pc, block.offset, !block.taken, !block.taken, block.meta);
+    hand_q[0].taken = !hand_q[0].taken;
+    hand_q[0].end_offset = hand_q[0].taken ? int'(hand_q[0].slots[0].offset) : LastHw;
+    arm_retire();
     cycle();
   endtask
 
@@ -1547,6 +1643,8 @@ module tb;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = 1;
+    if (!$value$plusargs("trace_to=%d", trace_to)) trace_to = 0;
     void'($urandom(seed));
     salt = $urandom;
     errors = 0;
@@ -1576,6 +1674,7 @@ module tb;
     test_counted(1'b1, 3, 4);
     test_restore();
     test_marker();
+    test_rebase();
     test_allocation_in_flight();
     test_aging();
     test_wrap();
@@ -1595,6 +1694,10 @@ module tb;
     minimum[EvWrong] = 10;
     minimum[EvHeld] = 1;
     minimum[EvUsefulDown] = 10;
+    minimum[EvRestoreRebaseLost] = 1;
+    minimum[EvSinceUnknown] = 1;
+    minimum[EvChargeStale] = 5;
+    minimum[EvActiveOpen] = 0;
     for (int i = 0; i < EvCount; i++) begin
       event_e event_id;
       event_id = event_e'(i);

@@ -23,7 +23,7 @@ package tb_loop_pkg;
     bit exit_seen;
     sq_ftq_ptr_t mark;
     bit mark_live;
-    int unsigned base;
+    int unsigned since;
   } entry_t;
 
   // Inputs of one cycle
@@ -77,6 +77,7 @@ package tb_loop_pkg;
     EvRestoreActive,
     EvRestoreOutOfSync,
     EvRestoreRebase,
+    EvRestoreRebaseLost,
     EvRepair,
     EvDesync,
     EvResync,
@@ -94,16 +95,32 @@ package tb_loop_pkg;
     EvWrong,
     EvLost,
     EvAdvanceSlot1,
+    EvAdvanceTwo,
+    EvActiveOpen,
+    EvCheckpointActive,
+    EvCheckpointActiveBound,
+    EvCheckpointSlot1,
+    EvLeadSlot1,
+    EvSinceUnknown,
+    EvChargeStale,
     EvHeld,
     EvUsefulUp,
     EvUsefulDown,
     EvCount
   } event_e;
 
+  function automatic string meta_text(sq_loop_meta_t meta);
+    return $sformatf("cp %b hit %b slot %b entry %0d spec %0d sync %b exit %b conf %b avail %b used %b dir %b other %b",
+                     meta.cp, meta.hit, meta.slot, meta.entry, meta.spec, meta.in_sync,
+                     meta.exit_seen, meta.confident, meta.avail, meta.used, meta.dir,
+                     meta.other_dir);
+  endfunction
+
   class loop_model;
     int unsigned entries;
     int unsigned packet_bits;
     int unsigned packet_hw;
+    int unsigned since_unknown;
     entry_t state[MaxLoopEntries];
     int unsigned events[EvCount];
 
@@ -113,9 +130,13 @@ package tb_loop_pkg;
     int unsigned active;
     string active_cause;
 
-    // Entries bound by this cycle's lookup per slot, for the advance
+    // Other candidates of the active entry while the specification leaves the choice open
+    int alternatives[$];
+
+    // Entries bound by this cycle's lookup per slot, and its checkpointed entry, for the advance
     int bound[2];
     int unsigned bound_offset[2];
+    int checkpointed;
 
     function new(bit small_build);
       sq_cfg_t cfg;
@@ -123,6 +144,7 @@ package tb_loop_pkg;
       entries = cfg.LoopEntries;
       packet_bits = $clog2(cfg.FetchBytes);
       packet_hw = cfg.FetchBytes / 2;
+      since_unknown = small_build ? 31 : 63;
       foreach (events[i]) events[i] = 0;
       reset();
     endfunction
@@ -134,9 +156,27 @@ package tb_loop_pkg;
       end
       bound = '{-1, -1};
       bound_offset = '{0, 0};
+      checkpointed = -1;
       useful = UsefulReset;
       active_valid = 1'b0;
       active = 0;
+      alternatives.delete();
+    endfunction
+
+    // Active entry as an int, -1 when there is none
+    function int active_entry();
+      return active_valid ? int'(active) : -1;
+    endfunction
+
+    function void set_active(int e);
+      active_valid = e >= 0;
+      if (e >= 0) active = e;
+    endfunction
+
+    function void add_alternative(int e);
+      if (e == active_entry()) return;
+      foreach (alternatives[i]) if (alternatives[i] == e) return;
+      alternatives.push_back(e);
     endfunction
 
     function int unsigned tag_of(sq_vaddr_t pc);
@@ -170,56 +210,97 @@ package tb_loop_pkg;
       return -1;
     endfunction
 
-    // S1 lookup, from the state at the start of the cycle. Slot 0's entry predicts and is
-    // checkpointed, slot 1's entry only advances; with none bound the active entry is checkpointed.
+    // Entry that the active register takes from the entries of one advance, slot 0's first
+    function int choose_active(int advanced[$]);
+      if (advanced.size() == 0) return -1;
+      if (advanced.size() == 2 && advanced[1] == checkpointed) return advanced[1];
+      return advanced[0];
+    endfunction
+
+    function bit confident(int e);
+      return e >= 0 && state[e].conf == ConfMax;
+    endfunction
+
+    function bit predicted_dir(int e);
+      return (state[e].spec != state[e].trip) ? state[e].dir : !state[e].dir;
+    endfunction
+
+    // S1 lookup, from the state at the start of the cycle. Only the leading entry predicts. The
+    // checkpoint takes a confident leading entry, else the active entry, else slot 0's bound entry,
+    // else slot 1's.
     function lookup_out_t lookup(loop_in_t in, bit count);
       lookup_out_t out;
       int unsigned tag;
       int unsigned start;
-      int slot;
+      int lead;
       int cp;
+      int cp_slot;
       entry_t entry;
-      bit predicted;
 
       out.use_slot = '0;
       out.dir = '0;
       out.meta = '0;
       bound = '{-1, -1};
+      checkpointed = -1;
       if (!in.lookup_valid) return out;
       tag = tag_of(in.lookup_pc);
       start = start_of(in.lookup_pc);
-      slot = -1;
       for (int s = 0; s < 2; s++) begin
         if (!in.lookup_slots[s].valid || in.lookup_slots[s].kind != SqCfiBranch) continue;
         if (int'(in.lookup_slots[s].offset) < start) continue;
         bound[s] = find(tag, in.lookup_slots[s].offset);
         bound_offset[s] = in.lookup_slots[s].offset;
-        if (bound[s] >= 0 && slot < 0) slot = s;
       end
 
-      cp = (slot >= 0) ? bound[slot] : (active_valid ? int'(active) : -1);
+      // Leading entry: slot 0's when confident, slot 1's when only that one is
+      lead = -1;
+      if (bound[0] >= 0 && bound[1] >= 0) lead = confident(bound[0]) ? 0 : confident(bound[1]) ? 1 : -1;
+      else if (bound[0] >= 0) lead = 0;
+      else if (bound[1] >= 0) lead = 1;
+
+      // Checkpointed entry and the slot it is bound to
+      cp = -1;
+      cp_slot = -1;
+      if (lead >= 0 && confident(bound[lead])) begin
+        cp = bound[lead];
+        cp_slot = lead;
+      end else if (active_valid) begin
+        cp = int'(active);
+        for (int s = 1; s >= 0; s--) if (bound[s] == cp) cp_slot = s;
+      end else if (bound[0] >= 0) begin
+        cp = bound[0];
+        cp_slot = 0;
+      end else if (bound[1] >= 0) begin
+        cp = bound[1];
+        cp_slot = 1;
+      end
       if (cp < 0) return out;
+      checkpointed = cp;
       entry = state[cp];
       out.meta.cp = 1'b1;
       out.meta.entry = LoopEntryBits'(cp);
       out.meta.spec = LoopCountBits'(entry.spec);
       out.meta.in_sync = entry.in_sync;
       out.meta.exit_seen = entry.exit_seen;
-      if (slot < 0) return out;
+      if (count && cp_slot < 0) events[EvCheckpointActive]++;
+      if (count && cp_slot >= 0 && active_valid && cp == int'(active) && !confident(cp))
+        events[EvCheckpointActiveBound]++;
+      if (cp_slot < 0) return out;
 
-      predicted = (entry.spec != entry.trip) ? entry.dir : !entry.dir;
       out.meta.hit = 1'b1;
-      out.meta.slot = slot[0];
-      out.meta.confident = entry.conf == ConfMax;
+      out.meta.slot = cp_slot[0];
+      out.meta.confident = confident(cp);
       out.meta.avail = out.meta.confident && entry.in_sync;
       out.meta.used = out.meta.avail && in.enable && useful >= 0;
-      out.meta.dir = predicted;
-      out.use_slot[slot] = out.meta.used;
-      out.dir[slot] = predicted;
+      out.meta.dir = predicted_dir(cp);
+      out.use_slot[cp_slot] = out.meta.used;
+      out.dir[cp_slot] = out.meta.dir;
       if (count) begin
         events[EvLookupHit]++;
+        if (cp_slot == 1) events[EvCheckpointSlot1]++;
+        if (cp_slot == 1 && bound[0] >= 0 && out.meta.confident) events[EvLeadSlot1]++;
         if (out.meta.used) events[EvUsed]++;
-        if (out.meta.used && predicted != entry.dir) events[EvUsedExit]++;
+        if (out.meta.used && out.meta.dir != entry.dir) events[EvUsedExit]++;
         if (out.meta.avail && in.enable && !out.meta.used) events[EvHeld]++;
       end
       return out;
@@ -274,9 +355,11 @@ package tb_loop_pkg;
           state[e].spec = advance_by(meta.spec, outcome);
           state[e].exit_seen = meta.exit_seen || outcome == 1;
           events[EvRestoreOutOfSync]++;
-        end else if (!stale && !meta.in_sync) begin
+        end else if (!stale && !meta.in_sync &&
+                     (meta.exit_seen || state[e].since != since_unknown)) begin
           // Resynced since B's lookup, at the marker that the checkpoint counted from
-          rebased = meta.exit_seen ? meta.spec : state[e].base + meta.spec;
+          rebased = meta.exit_seen ? meta.spec :
+              state[e].committed - state[e].since + meta.spec;
           if (rebased > CountMax) rebased = CountMax;
           state[e].spec = advance_by(rebased, outcome);
           state[e].in_sync = 1'b1;
@@ -285,11 +368,14 @@ package tb_loop_pkg;
           state[e].mark_live = 1'b1;
           events[EvRestoreRebase]++;
         end else begin
+          // Stale, or resynced with the count since the resync lost: out of sync below
+          if (!stale) events[EvRestoreRebaseLost]++;
           e = -1;
         end
       end
 
       // The active entry goes back to the one of the checkpoint, unless that is stale
+      alternatives.delete();
       active_valid = meta.cp && !stale;
       active = meta.entry;
       active_cause = $sformatf("restore of %0d:%0d, checkpoint %p, entry %p", in.restore_ptr.phase,
@@ -317,6 +403,7 @@ package tb_loop_pkg;
       state[e].valid = 1'b0;
       state[e].age = 0;
       if (active == e) active_valid = 1'b0;
+      foreach (alternatives[i]) if (alternatives[i] == e) alternatives[i] = -1;
     endfunction
 
     // One cycle: perf outputs of the cycle, then the state at the next edge
@@ -363,6 +450,9 @@ package tb_loop_pkg;
           end
           perf.lost[j] = loop_for[j] && in.update.meta.loop.confident &&
               !in.update.meta.loop.in_sync;
+          if (loop_for[j] && in.update.meta.loop.avail &&
+              find(tag, cfi.offset) != int'(in.update.meta.loop.entry))
+            events[EvChargeStale]++;
           if (perf.right[j]) events[EvRight]++;
           if (perf.wrong[j]) events[EvWrong]++;
           if (perf.lost[j]) events[EvLost]++;
@@ -393,6 +483,10 @@ package tb_loop_pkg;
               continue;
             end
             state[e].committed++;
+            if (state[e].since != since_unknown) begin
+              state[e].since++;
+              if (state[e].since == since_unknown) events[EvSinceUnknown]++;
+            end
           end else begin
             if (state[e].committed == 0) begin
               free(e);
@@ -407,6 +501,7 @@ package tb_loop_pkg;
               state[e].conf = 0;
             end
             state[e].committed = 0;
+            state[e].since = since_unknown;
           end
           // Only the entry that the metadata names, while it still holds the branch
           if (loop_for[j] && in.update.meta.loop.avail && e == in.update.meta.loop.entry) begin
@@ -434,7 +529,7 @@ package tb_loop_pkg;
               state[e].spec = state[e].committed + state[e].spec;
               if (state[e].spec > CountMax) state[e].spec = CountMax;
             end
-            state[e].base = state[e].committed;
+            state[e].since = 0;
 
             // The youngest block is at or younger than every advance since the marker
             state[e].mark = in.youngest;
@@ -473,12 +568,13 @@ package tb_loop_pkg;
             state[victim].conf = 0;
             state[victim].age = AgeMax;
             state[victim].spec = 0;
-            state[victim].base = 0;
+            state[victim].since = since_unknown;
             state[victim].exit_seen = 1'b0;
             state[victim].mark = in.youngest;
             state[victim].in_sync = in.youngest == in.retire_ptr;
             state[victim].mark_live = !state[victim].in_sync;
             if (active == victim) active_valid = 1'b0;
+            foreach (alternatives[i]) if (alternatives[i] == victim) alternatives[i] = -1;
             allocated = victim;
             events[EvAllocate]++;
             if (state[victim].in_sync) events[EvAllocateInSync]++;
@@ -487,10 +583,13 @@ package tb_loop_pkg;
         end
       end
 
-      // S1-to-S2 advance of every bound entry at or before the final end; the active entry
-      // takes slot 0's when both advance
+      // S1-to-S2 advance of every bound entry at or before the final end. The active entry takes
+      // the advanced one, the checkpointed one when two advance.
       if (in.advance_valid) begin
-        for (int s = 1; s >= 0; s--) begin
+        int advanced[$];
+        int reached[$];
+        int chosen;
+        for (int s = 0; s < 2; s++) begin
           int e;
           bit taken;
           bit continues;
@@ -503,11 +602,7 @@ package tb_loop_pkg;
             events[EvAllocateOverAdvance]++;
             continue;
           end
-          if (s == 1) events[EvAdvanceSlot1]++;
-          active_valid = 1'b1;
-          active = e;
-          active_cause = $sformatf("advance of %0d:%0d on slot %0d, entry %p", in.advance_ptr.phase,
-                                   in.advance_ptr.idx, s, state[e]);
+          reached.push_back(e);
           taken = in.advance_pred.taken && in.advance_pred.end_offset == bound_offset[s];
           continues = taken == state[e].dir;
           if (state[e].in_sync) begin
@@ -522,7 +617,32 @@ package tb_loop_pkg;
             if (in.advance_ptr.phase != state[e].mark.phase) events[EvAdvanceAcrossWrap]++;
           end else begin
             events[EvAdvanceBeforeMarker]++;
+            continue;
           end
+          if (s == 1) events[EvAdvanceSlot1]++;
+          advanced.push_back(e);
+        end
+        if (advanced.size() == 2) events[EvAdvanceTwo]++;
+
+        // The specification leaves two choices open, so the model keeps the other candidates
+        // until a checkpoint tells them apart: which entry is taken when two advance and neither
+        // is checkpointed, and whether an out-of-sync entry bound at or before the end counts
+        // when the block is not younger than its marker
+        chosen = choose_active(advanced);
+        if (chosen >= 0 || reached.size() > 0) begin
+          if (chosen >= 0) begin
+            alternatives.delete();
+            set_active(chosen);
+          end
+          if (advanced.size() == 2 && chosen != checkpointed) add_alternative(advanced[1]);
+          if (reached.size() != advanced.size()) begin
+            add_alternative(choose_active(reached));
+            if (reached.size() == 2 && reached[0] != checkpointed && reached[1] != checkpointed)
+              add_alternative(reached[1]);
+          end
+          active_cause = $sformatf("advance of %0d:%0d, bound %0d %0d, checkpoint %0d, entry %p",
+                                   in.advance_ptr.phase, in.advance_ptr.idx, bound[0], bound[1],
+                                   checkpointed, state[active]);
         end
       end
       return perf;
