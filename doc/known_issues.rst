@@ -68,12 +68,6 @@ targets below has had two rounds of work, and the figures are the best measured.
   in the small build; the design uses 1,537 bits plus 49 for S2's return-stack action. The build's
   total stays under its 24 Kbit limit.
 
-- The loop predictor's unit rows ``loop_large`` and ``loop_small`` fail and are tagged
-  ``known_issue`` (77,531 and 74,921 of about 435,000 checks). The testbench's model follows the
-  specification as it stood before this round's last loop changes (the order in which a block's
-  checkpoint takes a confident bound entry, the active entry or another bound entry, the ``since``
-  rebase of an out-of-sync checkpoint, and the repair of an idle in-sync count), which the RTL and
-  the specification now carry.
 - The loop predictor and the statistical corrector add 2,949 flops to the large build (loop
   predictor 2,218, corrector 374, the six counters of the register block 290, BPU and FTQ
   registers 67) against a cap of 3,072, and 1,768 to the small build (loop predictor 1,065,

@@ -69,8 +69,8 @@ addition of the requirements, a loop predictor and a statistical corrector besid
 builds too, and accuracy is now scored at the design's update timing (below). No data corruption or
 hang is known. `doc/known_issues.rst` lists what is still missed or open: conditional MPKI within
 5 % of the reference model on seven programs, 0.7 times the gshare on `threebr` and `bankloop`
-(which the reference model misses too), delivery on `uop_quiet`, the loop predictor's unit test,
-whose model and design still disagree, and the layout of this RTL, which has not been run.
+(which the reference model misses too), delivery on `uop_quiet`, and the layout of this RTL,
+which has not been run.
 
 ## Measured results
 
