@@ -252,8 +252,9 @@ module tb;
         model.set_active(primary);
         expected = model.lookup(in, 1'b0);
       end else begin
-        model.alternatives.delete();
-        model.events[EvActiveOpen]++;
+        foreach (candidates[i])
+          if (model.active_entry() == candidates[i]) model.events[model.alternative_events[i]]++;
+        model.close_alternatives();
       end
     end
     if (bad)
@@ -1697,7 +1698,9 @@ module tb;
     minimum[EvRestoreRebaseLost] = 1;
     minimum[EvSinceUnknown] = 1;
     minimum[EvChargeStale] = 5;
-    minimum[EvActiveOpen] = 0;
+    minimum[EvActiveOtherSlot] = 0;
+    minimum[EvActiveNotAdvanced] = 0;
+    minimum[EvAgingTrained] = 0;
     for (int i = 0; i < EvCount; i++) begin
       event_e event_id;
       event_id = event_e'(i);

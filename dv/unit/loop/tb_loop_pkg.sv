@@ -87,6 +87,7 @@ package tb_loop_pkg;
     EvAllocateInSync,
     EvAllocateOverAdvance,
     EvAging,
+    EvAgingTrained,
     EvFreeExit,
     EvFreeOverflow,
     EvConfident,
@@ -96,7 +97,8 @@ package tb_loop_pkg;
     EvLost,
     EvAdvanceSlot1,
     EvAdvanceTwo,
-    EvActiveOpen,
+    EvActiveOtherSlot,
+    EvActiveNotAdvanced,
     EvCheckpointActive,
     EvCheckpointActiveBound,
     EvCheckpointSlot1,
@@ -132,6 +134,7 @@ package tb_loop_pkg;
 
     // Other candidates of the active entry while the specification leaves the choice open
     int alternatives[$];
+    event_e alternative_events[$];
 
     // Entries bound by this cycle's lookup per slot, and its checkpointed entry, for the advance
     int bound[2];
@@ -160,7 +163,7 @@ package tb_loop_pkg;
       useful = UsefulReset;
       active_valid = 1'b0;
       active = 0;
-      alternatives.delete();
+      close_alternatives();
     endfunction
 
     // Active entry as an int, -1 when there is none
@@ -173,10 +176,16 @@ package tb_loop_pkg;
       if (e >= 0) active = e;
     endfunction
 
-    function void add_alternative(int e);
+    function void add_alternative(int e, event_e event_id);
       if (e == active_entry()) return;
       foreach (alternatives[i]) if (alternatives[i] == e) return;
       alternatives.push_back(e);
+      alternative_events.push_back(event_id);
+    endfunction
+
+    function void close_alternatives();
+      alternatives.delete();
+      alternative_events.delete();
     endfunction
 
     function int unsigned tag_of(sq_vaddr_t pc);
@@ -375,7 +384,7 @@ package tb_loop_pkg;
       end
 
       // The active entry goes back to the one of the checkpoint, unless that is stale
-      alternatives.delete();
+      close_alternatives();
       active_valid = meta.cp && !stale;
       active = meta.entry;
       active_cause = $sformatf("restore of %0d:%0d, checkpoint %p, entry %p", in.restore_ptr.phase,
@@ -556,7 +565,11 @@ package tb_loop_pkg;
           for (int e = 0; e < entries && victim < 0; e++)
             if (state[e].age == 0 && !trained[e]) victim = e;
           if (victim < 0) begin
-            for (int e = 0; e < entries; e++) if (state[e].age > 0) state[e].age--;
+            // An entry of age 0 that this block trained is no victim, and the table ages
+            for (int e = 0; e < entries; e++) begin
+              if (state[e].age == 0 && trained[e]) events[EvAgingTrained]++;
+              if (state[e].age > 0) state[e].age--;
+            end
             events[EvAging]++;
           end else begin
             state[victim].valid = 1'b1;
@@ -631,14 +644,15 @@ package tb_loop_pkg;
         chosen = choose_active(advanced);
         if (chosen >= 0 || reached.size() > 0) begin
           if (chosen >= 0) begin
-            alternatives.delete();
+            close_alternatives();
             set_active(chosen);
           end
-          if (advanced.size() == 2 && chosen != checkpointed) add_alternative(advanced[1]);
+          if (advanced.size() == 2 && chosen != checkpointed)
+            add_alternative(advanced[1], EvActiveOtherSlot);
           if (reached.size() != advanced.size()) begin
-            add_alternative(choose_active(reached));
+            add_alternative(choose_active(reached), EvActiveNotAdvanced);
             if (reached.size() == 2 && reached[0] != checkpointed && reached[1] != checkpointed)
-              add_alternative(reached[1]);
+              add_alternative(reached[1], EvActiveNotAdvanced);
           end
           active_cause = $sformatf("advance of %0d:%0d, bound %0d %0d, checkpoint %0d, entry %p",
                                    in.advance_ptr.phase, in.advance_ptr.idx, bound[0], bound[1],
