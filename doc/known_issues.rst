@@ -26,28 +26,51 @@ targets below has had two rounds of work, and the figures are the best measured.
   ``treewalk``, ``deeprec``, ``bigloop``, ``dispatch``, ``uop_falsehit`` and the four loop and
   corrector programs (``loopcount``, ``looplong``, ``loopskip``, ``scbias``) in both builds, and
   on ``recurse_small``, ``bytecode_small`` (1.046) and ``bankloop_small``. It is missed on
-  ``recurse`` (1.075 times the reference), ``databranch`` (1.172 and 1.285), ``twosite`` (1.364 and
-  1.100), ``threebr`` (1.167 and 1.074), ``bytecode`` (1.150) and ``bankloop`` (1.327), and on
-  ``loop_one`` (4.0 and 1.7, 24 and 10 mispredicts against 6), whose loop starts during the reset
-  sweep (see below).
-  On ``databranch`` the gap comes from the loop predictor and from TAGE, not from the corrector.
-  With the loop predictor off, the corrector removes 31 of the design's 1,798 conditional
-  mispredicts and 27 of the model's 1,676 (11 and 14 in the small build), and its inversions are
-  about as often right as the model's. The loop predictor alone removes 131 in the design and 226 in
-  the model (225 and 390 small). That loss sits on the branch ``(i & 3) == 1``, which the model
-  mispredicts 11 times and the design 110 times (10 and 200 small), because the design's entry is
-  often out of sync (``LOOP_LOST`` 882 and 1,681). Most of the rest is on ``value < 32``, which runs
-  only after ``value < 64`` and which the design mispredicts 284 times and the model 172 times with
-  both predictors off. In a trial with corrector queues of four entries, which the flop cap does not
-  allow, the corrector's drops fell from 166 to 3 in the large build and the mispredicts only from
-  1,658 to 1,638. With the two
-  predictors off, the ``_nolpsc`` rows miss by about as much as before this round (``recurse``
-  1.056, ``databranch`` 1.073, ``twosite`` 1.364, ``threebr`` 1.305, ``bytecode`` 1.151,
-  ``dispatch`` 1.111, ``bankloop`` 1.327). The design can lose where it filters an update from
-  stale metadata, drops one (``UPDATE_DROP``) or writes it later than the model's latency, where a
-  redirect starts a block in the middle of a packet, which the model never does, and where a loop
-  entry is out of sync. On ``twosite``, ``bytecode`` and ``dispatch`` a few mispredicts decide the
-  ratio. The rows that miss name the model limit in ``+known_miss``.
+  ``recurse`` (1.066 times the reference), ``databranch`` (1.169 and 1.285), ``twosite`` (1.364 and
+  1.100), ``threebr`` (1.167 and 1.074), ``bytecode`` (1.150), ``bankloop`` (1.327) and
+  ``loop_one`` (4.0 and 1.7, 24 and 10 mispredicts against 6). The rows that miss name the model
+  limit in ``+known_miss``. Two rounds of work went into this limit. The second compared design and
+  model branch by branch (``PLUSARGS=+mpki_by_pc=10`` on a row) and traced these mechanisms, none
+  of which departs from the specification:
+
+  - Reset sweep (``bankloop``, ``twosite``, ``loop_one``). The BTB and TAGE sweeps take 256 cycles
+    in the large build (128 small), and the BPU predicts fall-through and fetch goes ahead
+    meanwhile, so the programs' first passes are all back-end mispredicts and their updates are
+    dropped by rule (39 in ``bankloop``, 27 in ``twosite``, 35 in ``loop_one``). In ``bankloop``
+    every one of 15 branches gets its TAGE entry one taken pass later than in the model, which has no
+    sweep. A scratch copy of the RTL whose S0 waits for the sweeps gave ``bankloop`` 49 against 49
+    and ``twosite`` 12 against 12, but 69 against 55 on ``threebr`` and 146 to 464 more cycles from
+    reset, and it would change the plan's rule that fetch goes ahead during the sweep, so it was not
+    taken.
+  - Blocks that a redirect starts in mid-packet (``databranch``, ``scbias``). The model forms its
+    blocks from the committed stream and never starts one at a back-end redirect's fall-through. In
+    ``databranch`` 289 of the 1,084 executions of ``value < 32`` (PC 0x800000e4) are in blocks
+    that start at 0x800000e2 after a mispredict of the branch before it, and TAGE, indexed by the
+    block's start, trains them apart: 129 of them mispredict (44.6 %) against 19.5 % in blocks that
+    start at 0x800000e0, 284 against the model's 172 with both new predictors off. In ``scbias`` five
+    block starts share one packet's BTB set of four ways, one of them made by such a redirect, and
+    the block of the edge ``bltu`` at 0x800000fe misses the BTB about 300 times in 5,000, so that
+    branch mispredicts 639 times against 408 (the row still meets the limit at 1.032). A scratch
+    copy that kept those blocks out of the BTB brought it to 446 against 430. Letting such a block
+    write the BTB only into an empty way would need a change to the specification.
+  - Loop entries out of sync (``databranch``). A body branch mispredicts every few passes, and each
+    redirect takes the period-four branch ``(i & 3) == 1`` out of sync until its marker commits
+    (``LOOP_LOST`` 882 and 1,681), so the design mispredicts it 110 times against the model's 11
+    (200 against 10 small). The loop predictor alone removes 131 mispredicts in the design and 226
+    in the model (225 and 390 small). The corrector removes 31 in the design and 27 in the model
+    (11 and 14 small), so it is not the cause. Its update queues of two entries drop about 165
+    updates on this row, and a trial with four entries, over the flop cap, took mispredicts only
+    from 1,658 to 1,638.
+  - Late writes. Bank conflicts hold about 27 % of bimodal writes, 13 % of TAGE writes and 4 % of
+    BTB writes past the 6-cycle latency, as the specification allows. The model scored at 9 cycles
+    moves ``databranch`` from 23.33 to 23.37 and ``threebr`` from 0.90 to 0.93, so these cost little.
+  - ``threebr``, ``recurse`` and ``bytecode`` were not traced to one mechanism. On ``threebr`` the
+    extra mispredicts of its worst branch (22 against 18) are spread over three block starts. On
+    ``twosite``, ``bytecode`` and ``dispatch`` a few mispredicts decide the ratio.
+
+  With the two predictors off, the ``_nolpsc`` rows miss by about as much (``recurse`` 1.056,
+  ``databranch`` 1.070, ``twosite`` 1.364, ``threebr`` 1.305, ``bytecode`` 1.151, ``dispatch``
+  1.111, ``bankloop`` 1.327).
 - At most 0.7 times the gshare of equal storage, scored at the same timing, is met on ``sort``
   (0.665 and 0.680), ``recurse``, ``treewalk``, ``interp``, ``twosite``, ``bytecode`` and
   ``dispatch`` in both builds, and missed on ``threebr`` (1.086 and 1.000) and ``bankloop`` (1.625
@@ -92,6 +115,19 @@ Weaknesses
   not advanced. An in-sync entry with no advance in flight takes its committed count again, which
   repairs that, but an entry with advances in flight keeps the wrong count until then (14 of about
   3,800 loop predictions in one ``recurse`` run before the repair was added).
+- The loop predictor's specification leaves some cases open, and the unit testbench's model
+  accepts either reading there and counts which one the design takes: which entry becomes the
+  active one when two entries advance and the checkpoint holds a third (the design takes slot 1's
+  entry, 99 and 158 times in the large and small unit runs), whether an entry bound at its own
+  marker block becomes active (the design makes it active, once and 3 times), what a restore does
+  with the active entry for a stale checkpoint or a failed rebase, and whether a resync's count
+  saturates at 1023. The interface document says that a disabled predictor reports no hit, and the
+  loop section says that its enable stops predictions only.
+- The update-queue instance and the per-bank port multiplexing of the prediction read, the issued
+  update and the reset sweep are written out in each of the five predictor table units
+  (``sq_bim``, ``sq_btb``, ``sq_tage_table``, ``sq_ind_table``, ``sq_sc_table``). One banked-array
+  unit around the update queue and the SRAM wrapper would serve them all. It would touch every
+  predictor array and the proved queue, and has not been done.
 - The indirect predictor hashes only the conditional-branch history, so a dispatch loop whose
   history stays constant (``interp``) cannot be told apart: its indirect jumps mispredict at
   38 per 1,000 instructions in the design and in the reference model.
