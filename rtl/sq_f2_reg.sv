@@ -34,10 +34,12 @@ module sq_f2_reg
     input logic [IcSetBits-1:0] evict_set_i,
     input logic [IcWayBits-1:0] evict_way_i,
 
-    // Redirect broadcast, FTQ order and the S2 result
+    // Redirect broadcast, FTQ order and the S2 result. S2's valid and override come from flops and
+    // are not masked by this cycle's redirect.
     input sq_redirect_t redirect_i,
     input sq_ftq_idx_t  ftq_head_i,
-    input logic         s2_valid_i,
+    input logic         s2_live_i,
+    input logic         s2_override_i,
     input sq_ftq_idx_t  s2_idx_i,
     input sq_pred_t     s2_pred_i,
 
@@ -84,10 +86,11 @@ module sq_f2_reg
     end
   end
 
-  // S2 result for the held block
-  assign adopt = valid_q && s2_valid_i && (s2_idx_i == block_q.ftq_idx);
-  assign adopt_target = valid_q && redirect_i.valid && redirect_i.keep &&
-      (redirect_i.ftq_idx == block_q.ftq_idx);
+  // S2 result for the held block. The selects come from flops, so that a late back-end redirect
+  // stays off pre-decode's input. A back-end or pre-decode redirect that beats S2 always names an
+  // older block, which squashes the block held here, so whatever it adopted is dropped with it.
+  assign adopt = valid_q && s2_live_i && (s2_idx_i == block_q.ftq_idx);
+  assign adopt_target = adopt && s2_override_i;
 
   always_comb begin
     block_final = block_q;
@@ -147,6 +150,14 @@ module sq_f2_reg
   a_keep_adopts :
   assert property (@(posedge clk_i) disable iff (!rst_ni) adopt_target |-> adopt)
   else $error("sq_f2_reg: a kept override of the block in F2 without its S2 result");
+
+  a_adopt_as_broadcast :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q && !held_killed |->
+      (adopt == (s2_live_i && (!redirect_i.valid || redirect_i.ftq_idx == s2_idx_i) &&
+                 (s2_idx_i == block_q.ftq_idx))) &&
+      (adopt_target == (redirect_i.valid && redirect_i.keep &&
+                        (redirect_i.ftq_idx == block_q.ftq_idx))))
+  else $error("sq_f2_reg: a surviving block adopts other than the redirect broadcast says");
 
   a_no_ready_in_reset :
   assert property (@(posedge clk_i) !live_q |-> !in_ready_o)

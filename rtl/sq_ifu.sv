@@ -103,6 +103,8 @@ module sq_ifu
   logic restore_empty;
   logic retire_valid;
   sq_ftq_ptr_t retire_ptr;
+  logic s1_live_q;
+  logic s2_live_q;
 
   // FTQ to F0
   logic fetch_valid;
@@ -139,9 +141,12 @@ module sq_ifu
   logic pd_trail_valid;
   logic [15:0] pd_trail_half;
   logic [4:0] pd_count;
+  sq_pd_redirect_t pd_redirect_base;
   sq_pd_redirect_t pd_redirect;
   sq_pd_redirect_t pd_redirect_q;
   sq_pd_redirect_t pd_redirect_arb;
+  logic pd_redirect_valid;
+  logic pd_redirect_valid_q;
   logic pd_from_hit_q;
   logic s2_override;
   logic pd_redirect_killed;
@@ -187,6 +192,8 @@ module sq_ifu
   logic last_cut;
   sq_pd_redirect_t last_redirect;
   logic last_held;
+  logic keep_ready;
+  logic override_wins;
   logic uopc_keep;
   logic uopc_rest;
   logic rest_live;
@@ -429,7 +436,8 @@ module sq_ifu
       .evict_way_i   (evict_way),
       .redirect_i    (redirect),
       .ftq_head_i    (ftq_head),
-      .s2_valid_i    (s2_valid),
+      .s2_live_i     (s2_live_q),
+      .s2_override_i (s2_override),
       .s2_idx_i      (s2_idx),
       .s2_pred_i     (s2_pred),
       .out_valid_o   (pd_valid),
@@ -520,15 +528,14 @@ module sq_ifu
     pd_summary_valid = pd_summary_valid_f2 && !rest_in_f2;
     pd_summary_idx = pd_summary_idx_f2;
     pd_summary = pd_summary_f2;
-    pd_redirect = pd_redirect_f2;
-    pd_redirect.valid = pd_redirect_f2.valid && !rest_in_f2;
+    pd_redirect_base = pd_redirect_f2;
+    pd_redirect_base.valid = pd_redirect_f2.valid && !rest_in_f2;
     if (hit_valid) begin
       pd_summary_valid = !hit_killed;
       pd_summary_idx = f2_block.ftq_idx;
       pd_summary = hit_summary;
-      pd_redirect = hit_redirect;
+      pd_redirect_base = hit_redirect;
     end
-    if (uopc_keep) pd_redirect = last_redirect;
   end
 
   // A hit goes only with F2 to F4 empty, so it never meets an F4 row
@@ -570,32 +577,61 @@ module sq_ifu
   // rest that a partial hit left waiting is cancelled or replaced. Every other override fetches
   // its block again. The queue cuts only when the checked end moved, because the instruction of a
   // stub line ends one halfword past its served end.
-  assign uopc_keep = redirect_arb.valid && (redirect_arb.src == SqSrcOverride) && last_valid &&
-      last_held && (last_idx == redirect_arb.ftq_idx);
+  //
+  // These selects are built from S2's flops and the two redirects that outrank an override, not
+  // from the arbiter's output, because the back-end redirect arrives late and the keep bit and the
+  // pre-decode redirect register sit behind it. The arbiter ranks the back end, then pre-decode,
+  // then the override.
+  assign override_wins = s2_override && !redirect_valid_i && !pd_redirect_arb.valid;
+  assign keep_ready = s2_override && last_valid && last_held && (last_idx == s2_idx);
+  assign uopc_keep = override_wins && keep_ready;
   assign uopc_rest = uopc_keep && !last_fits;
 
   always_comb begin
     redirect = redirect_arb;
-    redirect.keep = redirect_arb.valid && (redirect_arb.src == SqSrcOverride) &&
-        ((pd_valid && (pd_block.ftq_idx == redirect_arb.ftq_idx)) || uopc_keep);
+    redirect.keep = override_wins &&
+        ((pd_valid && (pd_block.ftq_idx == s2_idx)) || keep_ready);
+  end
+
+  // S2 occupancy before the redirect's squash, as the BPU keeps it: S1 holds the block allocated in
+  // the previous cycle, and S2 the block of S1 that no redirect met
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_live_q <= 1'b0;
+      s2_live_q <= 1'b0;
+    end else begin
+      s1_live_q <= alloc_valid && alloc_ready;
+      s2_live_q <= s1_live_q && !redirect.valid;
+    end
   end
 
   // Pre-decode redirect register. Pre-decode settles late in F2, so its redirect goes to the
   // arbiter one cycle later, while its block is in F3. A redirect of this cycle that squashes the
   // block also drops its pending pre-decode redirect.
+  //
+  // The valid bit has a flop of its own, which takes the kill and the late keep. The payload is
+  // picked by the keep's S2 half alone. When that half is set but a back-end or pre-decode redirect
+  // wins, the block of this cycle is younger than the one that redirect names, so its valid is
+  // dropped and the payload is never read (a_pd_payload_unused).
   assign pd_redirect_killed = sq_squashes_block(
-      redirect, pd_redirect.ftq_idx, ftq_head, Cfg.FtqEntries
+      redirect, pd_redirect_base.ftq_idx, ftq_head, Cfg.FtqEntries
   );
+  assign pd_redirect = keep_ready ? last_redirect : pd_redirect_base;
+  assign pd_redirect_valid = uopc_keep ? last_redirect.valid :
+      (pd_redirect_base.valid && !pd_redirect_killed);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pd_redirect_q <= '0;
+      pd_redirect_valid_q <= 1'b0;
       pd_from_hit_q <= 1'b0;
     end else begin
-      pd_redirect_q <= pd_redirect;
-      pd_redirect_q.valid <= pd_redirect.valid && !pd_redirect_killed;
+      pd_redirect_valid_q <= pd_redirect_valid;
       pd_from_hit_q <= hit_valid && !uopc_keep;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pd_redirect_q <= pd_redirect;
   end
 
   // A micro-op cache hit is checked against S0's prediction, one cycle before its S2 result. When
@@ -603,9 +639,8 @@ module sq_ifu
   // because the hit is then checked again against the final prediction (or fetched again).
   always_comb begin
     pd_redirect_arb = pd_redirect_q;
-    if (pd_from_hit_q && s2_override && (s2_idx == pd_redirect_q.ftq_idx)) begin
-      pd_redirect_arb.valid = 1'b0;
-    end
+    pd_redirect_arb.valid = pd_redirect_valid_q &&
+        !(pd_from_hit_q && s2_override && (s2_idx == pd_redirect_q.ftq_idx));
   end
 
   // Performance events
@@ -669,9 +704,26 @@ module sq_ifu
       ((uop_valid_o & (uop_valid_o + 1'b1)) == '0))
   else $error("sq_ifu: micro-op lanes are not packed from lane 0");
 
+  // Redirect selects built from S2's flops against the arbiter's output
+  a_s2_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_valid == (s2_live_q && (!redirect.valid || (redirect.ftq_idx == s2_idx))))
+  else $error("sq_ifu: S2 occupancy differs from the BPU's");
+
+  a_keep_as_arbiter :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (override_wins == (redirect_arb.valid && (redirect_arb.src == SqSrcOverride))) &&
+      (!override_wins || (redirect_arb.ftq_idx == s2_idx)))
+  else $error("sq_ifu: the override's rank differs from the arbiter's");
+
+  a_pd_payload_unused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      keep_ready && !uopc_keep |-> !pd_redirect_valid)
+  else $error("sq_ifu: a live pre-decode redirect with the kept hit's payload");
+
   // Corner case of the test plan: both redirects and a refill beat in one cycle
   c_redirects_meet_refill :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      redirect_valid_i && pd_redirect_q.valid && axi_r_valid_i && axi_r_ready_o);
+      redirect_valid_i && pd_redirect_valid_q && axi_r_valid_i && axi_r_ready_o);
 
 endmodule
