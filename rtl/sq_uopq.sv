@@ -323,6 +323,36 @@ module sq_uopq
     else remain = hit_keep_count + still_held;
   end
 
+  // The occupancy register takes the survivors less the lanes that refill, which equals the sums
+  // above (a_count_next). Survivors of the row are a prefix, so their count comes from the cut
+  // lane, and a cut body leaves no row survivor. This keeps the adders above off the kill.
+  logic [RowWidth-1:0] row_keep;
+  logic [RowWidth:0] row_edge;
+  logic [DecodeWidth:0] refill_edge;
+  sum_t row_keep_count;
+  sum_t kept;
+  sum_t taken;
+  sum_t count_next;
+
+  always_comb begin
+    for (int lane = 0; lane < RowWidth; lane++) begin
+      row_keep[lane] = (lane < InWidth && in_keep[lane]) || (lane < HitWidth && hit_keep[lane]);
+    end
+    row_edge = {1'b0, row_keep} ^ {row_keep, 1'b1};
+    row_keep_count = '0;
+    for (int count = 0; count <= RowWidth; count++) begin
+      row_keep_count |= row_edge[count] ? sum_t'(count) : '0;
+    end
+    kept = (body_cut != '0) ? sum_t'(body_cut_count) : sum_t'(body_count_q) + row_keep_count;
+
+    refill_edge = {1'b0, refill} ^ {refill, 1'b1};
+    taken = '0;
+    for (int count = 0; count <= DecodeWidth; count++) begin
+      taken |= refill_edge[count] ? sum_t'(count) : '0;
+    end
+    count_next = kept - taken;
+  end
+
   // Read pointer for every take count, from flops. The loaded lanes select one, because they
   // settle before the take count itself and are its thermometer code (a_refill_count).
   logic [DecodeWidth+1:0] loaded;
@@ -397,18 +427,18 @@ module sq_uopq
       body_count_q <= '0;
     end else if (hold) begin
       head_valid_q <= head_valid_q & ~head_kill;
-      body_count_q <= CountBits'(total);
+      body_count_q <= CountBits'(count_next);
     end else begin
       head_valid_q <= refill;
       body_read_q  <= read_next;
-      body_count_q <= CountBits'(remain);
+      body_count_q <= CountBits'(count_next);
     end
   end
 
+  // The whole row loads whenever it is not held. A lane that does not refill is left invalid and
+  // its payload is never read, so the redirect kill stays off the load enables of the wide row.
   always_ff @(posedge clk_i) begin
-    for (int lane = 0; lane < DecodeWidth; lane++) begin
-      if (refill[lane]) head_uop_q[lane] <= refill_uop[lane];
-    end
+    if (!hold) head_uop_q <= refill_uop;
   end
 
   // Every input lane is written at the tail, also one that goes straight to the head row, whose
@@ -558,6 +588,11 @@ module sq_uopq
       WideBits'(body_read_q) + WideBits'(take)
   ))
   else $error("sq_uopq: next read pointer differs from the refill count");
+
+  a_count_next :
+  assert property (@(posedge clk_i) disable iff (!live_q)
+      (kept == total) && (taken == take) && (count_next == (hold ? total : remain)))
+  else $error("sq_uopq: occupancy from the cut lane differs from the survivor sums");
 
   a_hold_room :
   assert property (@(posedge clk_i) disable iff (!live_q) hit_placed |-> !(&held_stay))
