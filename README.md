@@ -196,13 +196,15 @@ and never unknown after it, that a payload offered with a valid is known, and th
 registers and every counter read a known reset value.
 
 `make pnr` synthesizes each build, places and routes it whole with the stock OpenROAD flow scripts
-on ASAP7 at 2.5 ns at the WC and BC corners, checks the flow's reports and proves the routed
-netlist equal to the RTL. Both builds are past 40,000 cells, but each finished whole, so neither
-was cut down or split. The settings are in `syn/pnr/`. The layout constraints source
-`syn/sq_ifu.sdc`, time the reset's recovery and removal, and count port delays from a virtual clock
-that carries the clock tree's insertion delay. `syn/pnr/check_reports.py` fails on a missing or
-unparsed report, an unrouted net, a router DRC marker or a negative slack at either corner. The
-team's tools, their versions and the tool behind each step are described in `tools/README.rst`.
+on ASAP7 at 2.5 ns at the WC and BC corners, checks the flow's reports and proves the routed netlist
+equal to the RTL. Both builds are past 40,000 cells, but each finished whole, so neither was cut
+down or split. The settings are in `syn/pnr/`. The layout constraints source `syn/sq_ifu.sdc`, time
+the reset's recovery and removal, and count port delays from the clock's arrival at one of our own
+flops at each corner, a flop whose arrival lies at the middle of the flops' arrivals, because our
+neighbours launch and sample the port signals in flops on the same tree. `syn/pnr/check_reports.py`
+fails on a missing or unparsed report, an unrouted net, a router DRC marker or a negative slack at
+either corner. The team's tools, their versions and the tool behind each step are described in
+`tools/README.rst`.
 
 ## Layout
 
