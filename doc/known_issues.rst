@@ -48,18 +48,27 @@ targets below has had two rounds of work, and the figures are the best measured.
   visit to a history pattern, and a TAGE with unbounded tables of the same lengths over the same
   base, updated at once, still mispredicts 44 times against a limit of 40.6. The alternatives
   studied in the reference model are listed in the specification's direction-predictor section.
-- Layout (``make pnr``) has not been run on this RTL, so the README's layout rows describe the RTL
-  of release 1.0. The large build was laid out once in this round, on the RTL before the loop
-  predictor and the statistical corrector were merged, with the micro-op queue's restructured
-  redirect path and the new port timing model: 0 unrouted nets, 0 router DRC markers, the routed
-  netlist proved equal to the RTL, worst hold slack +64.6 ps at WC and +50.1 ps at BC, and worst
-  setup slack -151.3 ps at WC, from ``redirect_valid_i`` to the pre-decode redirect register. The
-  new port model counts port delays from the clock at one of our registers, which arrives at
-  762 ps of a tree that spans 343 to 833 ps at WC, so every input path loses that skew. Timed with
-  the release's port model, the same layout has -92.2 ps, on a register-to-register path from the
-  F1 block register into the micro-op queue's body, and the redirect path into ``head_uop_q``
-  passes (+121.2 ps). Release 1.0's two layouts missed setup by -50.9 and -66.1 ps. The small
-  build was not laid out in this round.
+- Layout (``make pnr``) of the large build on this round's RTL, before the timing changes below,
+  gave 0 unrouted nets, 0 router DRC markers, a routed netlist proved equal to the RTL, worst hold
+  slack +60.8 ps at WC and +50.6 ps at BC, and worst setup slack -67.2 ps at WC, from
+  ``redirect_valid_i`` to the pre-decode redirect register. That path ran through the F2 register,
+  whose adoption of S2's prediction waited for the back-end redirect, and on through pre-decode.
+  The F2 register now adopts S2's result by S2's own flops, the micro-op cache keep and the
+  broadcast keep bit are built from S2's flops and the two redirects that outrank an override, and
+  the micro-op queue's head row and occupancy no longer wait for the kill. In the static timing of
+  the synthesized netlist the back-end redirect's worst path into the pre-decode redirect register
+  went from +302 to +523 ps, into the micro-op cache fill record from +297 to +669 ps and into the
+  queue's head row from +395 to +684 ps. The other ends that missed in that layout lie in the BPU
+  and the FTQ: TAGE SRAM addresses from ``redirect_valid_i`` (-38.6 ps), the micro-op cache fill
+  record (-32.4 ps, on the F2 path above), the FTQ's restore registers (-31.8 ps), the queue's
+  occupancy (-15.4 ps), the statistical corrector's and indirect predictor's addresses (-12.4 and
+  -12.0 ps), the history state (-6.2 ps) and the loop predictor's active index (-4.5 ps, register
+  to register). The port delays count from the clock at the first valid flop of the queue's head
+  row, which arrived within 2 ps of the median of our flops' arrivals at both corners (625 to
+  661 ps at WC, 359 to 383 ps at BC). The tree reaches the SRAM macros earlier (295 to 632 ps at
+  WC), so an input path into an SRAM address loses up to 350 ps against a flop, which is the real
+  skew between our neighbours' flops and our macros. Release 1.0's two layouts missed setup by
+  -50.9 and -66.1 ps. The small build was not laid out in this round.
 - ``.ci/run`` was not timed as a whole in this round. On a machine busy with other runs, lint to
   formal took about 25 minutes and the mutants 561 s, above the half hour that CI aims at. The rows
   run once, instrumented for coverage.
