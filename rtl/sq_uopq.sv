@@ -443,12 +443,20 @@ module sq_uopq
 
   // Every input lane is written at the tail, also one that goes straight to the head row, whose
   // slot the read pointer then skips. The slots past the tail are free, so a killed lane is harmless.
+  // The hit row is written there in every cycle without an F4 row while a whole row fits, hit or
+  // not, because the hit is decided late in F1 and must stay off the enables of the body.
+  logic hit_room;
+
+  assign hit_room = body_count_q <= CountBits'(BodyDepth - HitWidth);
+
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < RowWidth; lane++) begin
-      if (lane < HitWidth && hit_write && hit_valid_i[lane]) begin
+      if (write) begin
+        if (lane < InWidth && in_valid_i[lane]) begin
+          body_q[wrap(WideBits'(body_write)+WideBits'(lane))] <= in_uop_i[lane];
+        end
+      end else if (lane < HitWidth && hit_room) begin
         body_q[wrap(WideBits'(body_write)+WideBits'(lane))] <= hit_uop_i[lane];
-      end else if (lane < InWidth && write && in_valid_i[lane]) begin
-        body_q[wrap(WideBits'(body_write)+WideBits'(lane))] <= in_uop_i[lane];
       end
     end
   end
@@ -614,6 +622,10 @@ module sq_uopq
   assert property (@(posedge clk_i) disable iff (!live_q)
       write |-> (CountBits'(InWidth) + body_count_q <= CountBits'(BodyDepth)))
   else $error("sq_uopq: write without room for a full row");
+
+  a_hit_written :
+  assert property (@(posedge clk_i) disable iff (!live_q) hit_write |-> hit_room && !write)
+  else $error("sq_uopq: a hit row taken without its body write");
 
   a_hit_room :
   assert property (@(posedge clk_i) disable iff (!live_q)
