@@ -67,8 +67,18 @@ targets below has had two rounds of work, and the figures are the best measured.
   row, which arrived within 2 ps of the median of our flops' arrivals at both corners (625 to
   661 ps at WC, 359 to 383 ps at BC). The tree reaches the SRAM macros earlier (295 to 632 ps at
   WC), so an input path into an SRAM address loses up to 350 ps against a flop, which is the real
-  skew between our neighbours' flops and our macros. Release 1.0's two layouts missed setup by
-  -50.9 and -66.1 ps. The small build was not laid out in this round.
+  skew between our neighbours' flops and our macros. A second layout, on the RTL with the changes
+  above but before the queue's body took the micro-op cache row without waiting for the hit, gave
+  0 unrouted nets, 0 router DRC markers, worst hold slack +65.2 ps at WC and +50.1 ps at BC, and
+  worst setup slack -389.0 ps at WC, on the loop predictor's active index from the BTB's row select
+  and the corrector's response (BPU, register to register). Its placement left that path at
+  -1,865 ps before repair, against -606 ps for the worst path of the first layout, and the repair
+  then judged the target out of reach and took fewer steps. Other ends missed there too: the
+  queue's body from F1 (-279.1 ps, the path the later body change removes), the queue's occupancy
+  from F1 (-225.3 ps), S2's mismatch flop and the TAGE and corrector addresses (-220.8 to
+  -197.2 ps), the queue's read pointer (-147.1 ps), the FTQ's restore registers (-77.6 ps) and the
+  pre-decode redirect register (-35.8 ps). Release 1.0's two layouts missed setup by -50.9 and
+  -66.1 ps. The small build was not laid out in this round.
 - ``.ci/run`` was not timed as a whole in this round. On a machine busy with other runs, lint to
   formal took about 25 minutes and the mutants 561 s, above the half hour that CI aims at. The rows
   run once, instrumented for coverage.
@@ -141,9 +151,11 @@ Weaknesses
   with the queue's own assertions proved alongside and the bound split per marked update, after
   24 minutes of PDR on a loaded machine. That is over the ten minutes that ``run.sh`` gives a
   proof, against under three minutes for the queue as it is, so that queue was not taken.
-- The synthesis estimate of the large build's setup slack is -8 ps with the loop predictor and the
-  corrector (+73 ps before them). The static timing of the same netlist, which ``make synth``
-  checks, has +137.6 ps. The estimate's worst path was not traced.
+- The synthesis estimate of the large build's setup slack is +13 ps with the loop predictor and
+  the corrector (-2 to -8 ps before this round's timing changes, +73 ps before the two predictors),
+  and +1 ps in the small build. Both worst paths run from the BTB's row select into the loop
+  predictor's active index, the path that missed by -389.0 ps in the second layout above. The
+  static timing of the same netlists, which ``make synth`` checks, has +212.7 and +147.7 ps.
 - Timing before layout comes from the synthesis estimate and from the static timing of the
   synthesized netlist with an ideal clock and ideal wires (``make synth``). That netlist has pins
   over the 320 ps slew limit on nets to SRAM macro pins and on the reset, which layout repairs.
