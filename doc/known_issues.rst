@@ -52,33 +52,33 @@ targets below has had two rounds of work, and the figures are the best measured.
   gave 0 unrouted nets, 0 router DRC markers, a routed netlist proved equal to the RTL, worst hold
   slack +60.8 ps at WC and +50.6 ps at BC, and worst setup slack -67.2 ps at WC, from
   ``redirect_valid_i`` to the pre-decode redirect register. That path ran through the F2 register,
-  whose adoption of S2's prediction waited for the back-end redirect, and on through pre-decode.
-  The F2 register now adopts S2's result by S2's own flops, the micro-op cache keep and the
-  broadcast keep bit are built from S2's flops and the two redirects that outrank an override, and
-  the micro-op queue's head row and occupancy no longer wait for the kill. In the static timing of
-  the synthesized netlist the back-end redirect's worst path into the pre-decode redirect register
-  went from +302 to +523 ps, into the micro-op cache fill record from +297 to +669 ps and into the
-  queue's head row from +395 to +684 ps. The other ends that missed in that layout lie in the BPU
-  and the FTQ: TAGE SRAM addresses from ``redirect_valid_i`` (-38.6 ps), the micro-op cache fill
-  record (-32.4 ps, on the F2 path above), the FTQ's restore registers (-31.8 ps), the queue's
-  occupancy (-15.4 ps), the statistical corrector's and indirect predictor's addresses (-12.4 and
-  -12.0 ps), the history state (-6.2 ps) and the loop predictor's active index (-4.5 ps, register
-  to register). The port delays count from the clock at the first valid flop of the queue's head
-  row, which arrived within 2 ps of the median of our flops' arrivals at both corners (625 to
-  661 ps at WC, 359 to 383 ps at BC). The tree reaches the SRAM macros earlier (295 to 632 ps at
-  WC), so an input path into an SRAM address loses up to 350 ps against a flop, which is the real
-  skew between our neighbours' flops and our macros. A second layout, on the RTL with the changes
-  above but before the queue's body took the micro-op cache row without waiting for the hit, gave
-  0 unrouted nets, 0 router DRC markers, worst hold slack +65.2 ps at WC and +50.1 ps at BC, and
-  worst setup slack -389.0 ps at WC, on the loop predictor's active index from the BTB's row select
-  and the corrector's response (BPU, register to register). Its placement left that path at
+  whose adoption of S2's prediction waited for the back-end redirect, and on through pre-decode. The
+  F2 register now adopts S2's result by S2's own flops, the micro-op cache keep and the broadcast
+  keep bit are built from S2's flops and the two redirects that outrank an override, the micro-op
+  queue's head row loads without the kill, and its occupancy no longer sums survivors after the
+  kill. In the static timing of the synthesized netlist the back-end redirect's worst path into the
+  pre-decode redirect register went from +302 to +523 ps, into the micro-op cache fill record from
+  +297 to +669 ps and into the queue's head row from +395 to +684 ps. The other ends that missed in
+  that layout lie in the BPU and the FTQ: TAGE SRAM addresses from ``redirect_valid_i`` (-38.6 ps),
+  the micro-op cache fill record (-32.4 ps, on the F2 path above), the FTQ's restore registers
+  (-31.8 ps), the queue's occupancy (-15.4 ps), the statistical corrector's and indirect predictor's
+  addresses (-12.4 and -12.0 ps), the history state (-6.2 ps) and the loop predictor's active index
+  (-4.5 ps, register to register). The port delays count from the clock at the first valid flop of
+  the queue's head row, which arrived within 2 ps of the median of our flops' arrivals at both
+  corners (625 to 661 ps at WC, 359 to 383 ps at BC). The tree reaches the SRAM macros earlier (295
+  to 632 ps at WC), so an input path into an SRAM address loses up to 350 ps against a flop, which
+  is the real skew between our neighbours' flops and our macros. A second layout, on the RTL with
+  the changes above but before the queue's body took the micro-op cache row without waiting for the
+  hit, gave 0 unrouted nets, 0 router DRC markers, worst hold slack +65.2 ps at WC and +50.1 ps at
+  BC, and worst setup slack -389.0 ps at WC, on the loop predictor's active index from the BTB's row
+  select and the corrector's response (BPU, register to register). Its placement left that path at
   -1,865 ps before repair, against -606 ps for the worst path of the first layout, and the repair
-  then judged the target out of reach and took fewer steps. Other ends missed there too: the
-  queue's body from F1 (-279.1 ps, the path the later body change removes), the queue's occupancy
-  from F1 (-225.3 ps), S2's mismatch flop and the TAGE and corrector addresses (-220.8 to
-  -197.2 ps), the queue's read pointer (-147.1 ps), the FTQ's restore registers (-77.6 ps) and the
-  pre-decode redirect register (-35.8 ps). Release 1.0's two layouts missed setup by -50.9 and
-  -66.1 ps. The small build was not laid out in this round.
+  then judged the target out of reach and took fewer steps. Other ends missed there too: the queue's
+  body from F1 (-279.1 ps, the path the later body change removes), the queue's occupancy from F1
+  (-225.3 ps), S2's mismatch flop and the TAGE and corrector addresses (-220.8 to -197.2 ps), the
+  queue's read pointer (-147.1 ps), the FTQ's restore registers (-77.6 ps) and the pre-decode
+  redirect register (-35.8 ps). Release 1.0's two layouts missed setup by -50.9 and -66.1 ps. The
+  small build was not laid out in this round.
 - ``.ci/run`` was not timed as a whole in this round. On a machine busy with other runs, lint to
   formal took about 25 minutes and the mutants 561 s, above the half hour that CI aims at. The rows
   run once, instrumented for coverage.
