@@ -65,20 +65,22 @@ targets below has had two rounds of work, and the figures are the best measured.
   addresses (-12.4 and -12.0 ps), the history state (-6.2 ps) and the loop predictor's active index
   (-4.5 ps, register to register). The port delays count from the clock at the first valid flop of
   the queue's head row, which arrived within 2 ps of the median of our flops' arrivals at both
-  corners (625 to 661 ps at WC, 359 to 383 ps at BC). The tree reaches the SRAM macros earlier (295
-  to 632 ps at WC), so an input path into an SRAM address loses up to 350 ps against a flop, which
-  is the real skew between our neighbours' flops and our macros. A second layout, on the RTL with
-  the changes above but before the queue's body took the micro-op cache row without waiting for the
-  hit, gave 0 unrouted nets, 0 router DRC markers, a routed netlist proved equal to the RTL, worst
-  hold slack +65.2 ps at WC and +50.1 ps at BC, and worst setup slack -389.0 ps at WC, on the loop
-  predictor's active index from the BTB's row select and the corrector's response (BPU, register to
-  register). Its placement left that path at -1,865 ps before repair, against -606 ps for the worst
-  path of the first layout, and the repair then judged the target out of reach and took fewer steps.
-  Other ends missed there too: the queue's body from F1 (-279.1 ps, the path the later body change
-  removes), the queue's occupancy from F1 (-225.3 ps), S2's mismatch flop and the TAGE and corrector
-  addresses (-220.8 to -197.2 ps), the queue's read pointer (-147.1 ps), the FTQ's restore registers
-  (-77.6 ps) and the pre-decode redirect register (-35.8 ps). Release 1.0's two layouts missed setup
-  by -50.9 and -66.1 ps. The small build was not laid out in this round.
+  corners in that layout (625 to 661 ps at WC, 359 to 383 ps at BC) and 15 and 20 ps before it in
+  the second layout below (832 to 894 ps at WC, 476 to 526 ps at BC). The tree reaches the SRAM
+  macros earlier (295 to 632 ps at WC), so an input path into an SRAM address loses up to 350 ps
+  against a flop, which is the real skew between our neighbours' flops and our macros. A second
+  layout, on the RTL with the changes above but before the queue's body took the micro-op cache row
+  without waiting for the hit, gave 0 unrouted nets, 0 router DRC markers, a routed netlist proved
+  equal to the RTL, worst hold slack +65.2 ps at WC and +50.1 ps at BC, and worst setup slack -389.0
+  ps at WC, on the loop predictor's active index from the BTB's row select and the corrector's
+  response (BPU, register to register). Its placement left that path at -1,865 ps before repair,
+  against -606 ps for the worst path of the first layout, and the repair then judged the target out
+  of reach and took fewer steps. Other ends missed there too: the queue's body from F1 (-279.1 ps,
+  the path the later body change removes), the queue's occupancy from F1 (-225.3 ps), S2's mismatch
+  flop and the TAGE and corrector addresses (-220.8 to -197.2 ps), the queue's read pointer (-147.1
+  ps), the FTQ's restore registers (-77.6 ps) and the pre-decode redirect register (-35.8 ps).
+  Release 1.0's two layouts missed setup by -50.9 and -66.1 ps. The small build was not laid out in
+  this round.
 - ``.ci/run`` was not timed as a whole in this round. On a machine busy with other runs, lint to
   formal took about 25 minutes and the mutants 561 s, above the half hour that CI aims at. The rows
   run once, instrumented for coverage.

@@ -10,10 +10,11 @@ unset_path_exceptions -from [get_ports rst_ni]
 # core clock tree as ours, so their clock comes as late as ours in the slow corner and as early in
 # the fast one. A virtual clock with a fixed latency gave both corners the slow tree's insertion
 # delay, which failed output hold in the fast corner and passed input hold there by the difference.
-# The flop was chosen because its clock arrives at the middle of our flops' arrivals at both corners
-# (642.2 ps against a median of 643.6 ps at WC and 373.1 ps against 373.2 ps at BC in a layout of
-# the large build), and the SRAM macros, whose clock pins the tree reaches up to 350 ps earlier, are
-# left out of that middle because our neighbours launch and sample the port signals in flops.
+# The flop was chosen because its clock arrives within the band of our flops' arrivals, within 20 ps
+# of their median at both corners in two layouts of the large build (band 625 to 661 ps at WC and
+# 359 to 383 ps at BC in one, 832 to 894 ps and 476 to 526 ps in the other), and the SRAM macros,
+# whose clock pins the tree reaches up to 350 ps earlier, are left out because our neighbours
+# launch and sample the port signals in flops.
 # Before the tree is built, the reference and the registers all sit at the ideal clock edge.
 set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
 set port_reference [get_pins -of_objects [get_cells {u_ifu.u_uopq.head_valid_q\[0\]*}] \

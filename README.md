@@ -200,7 +200,7 @@ on ASAP7 at 2.5 ns at the WC and BC corners, checks the flow's reports and prove
 equal to the RTL. Both builds are past 40,000 cells, but each finished whole, so neither was cut
 down or split. The settings are in `syn/pnr/`. The layout constraints source `syn/sq_ifu.sdc`, time
 the reset's recovery and removal, and count port delays from the clock's arrival at one of our own
-flops at each corner, a flop whose arrival lies at the middle of the flops' arrivals, because our
+flops at each corner, a flop whose arrival lies near the middle of the flops' arrivals, because our
 neighbours launch and sample the port signals in flops on the same tree. `syn/pnr/check_reports.py`
 fails on a missing or unparsed report, an unrouted net, a router DRC marker or a negative slack at
 either corner. The team's tools, their versions and the tool behind each step are described in
