@@ -81,18 +81,39 @@ targets below has had two rounds of work, and the figures are the best measured.
   visit to a history pattern, and a TAGE with unbounded tables of the same lengths over the same
   base, updated at once, still mispredicts 44 times against a limit of 40.6. The alternatives
   studied in the reference model are listed in the specification's direction-predictor section.
-- Layout (``make pnr``) has not been run on this RTL, so the README's layout rows describe the RTL
-  of release 1.0. The large build was laid out once in this round, on the RTL before the loop
-  predictor and the statistical corrector were merged, with the micro-op queue's restructured
-  redirect path and the new port timing model: 0 unrouted nets, 0 router DRC markers, the routed
-  netlist proved equal to the RTL, worst hold slack +64.6 ps at WC and +50.1 ps at BC, and worst
-  setup slack -151.3 ps at WC, from ``redirect_valid_i`` to the pre-decode redirect register. The
-  new port model counts port delays from the clock at one of our registers, which arrives at
-  762 ps of a tree that spans 343 to 833 ps at WC, so every input path loses that skew. Timed with
-  the release's port model, the same layout has -92.2 ps, on a register-to-register path from the
-  F1 block register into the micro-op queue's body, and the redirect path into ``head_uop_q``
-  passes (+121.2 ps). Release 1.0's two layouts missed setup by -50.9 and -66.1 ps. The small
-  build was not laid out in this round.
+- Layout (``make pnr``) of the large build on this round's RTL, before the timing changes below,
+  gave 0 unrouted nets, 0 router DRC markers, a routed netlist proved equal to the RTL, worst hold
+  slack +60.8 ps at WC and +50.6 ps at BC, and worst setup slack -67.2 ps at WC, from
+  ``redirect_valid_i`` to the pre-decode redirect register. That path ran through the F2 register,
+  whose adoption of S2's prediction waited for the back-end redirect, and on through pre-decode. The
+  F2 register now adopts S2's result by S2's own flops, the micro-op cache keep and the broadcast
+  keep bit are built from S2's flops and the two redirects that outrank an override, the micro-op
+  queue's head row loads without the kill, and its occupancy no longer sums survivors after the
+  kill. In the static timing of the synthesized netlist the back-end redirect's worst path into the
+  pre-decode redirect register went from +302 to +523 ps, into the micro-op cache fill record from
+  +297 to +669 ps and into the queue's head row from +395 to +684 ps. The other ends that missed in
+  that layout lie in the BPU and the FTQ: TAGE SRAM addresses from ``redirect_valid_i`` (-38.6 ps),
+  the micro-op cache fill record (-32.4 ps, on the F2 path above), the FTQ's restore registers
+  (-31.8 ps), the queue's occupancy (-15.4 ps), the statistical corrector's and indirect predictor's
+  addresses (-12.4 and -12.0 ps), the history state (-6.2 ps) and the loop predictor's active index
+  (-4.5 ps, register to register). The port delays count from the clock at the first valid flop of
+  the queue's head row, which arrived within 2 ps of the median of our flops' arrivals at both
+  corners in that layout (625 to 661 ps at WC, 359 to 383 ps at BC) and 15 and 20 ps before it in
+  the second layout below (832 to 894 ps at WC, 476 to 526 ps at BC). The tree reaches the SRAM
+  macros earlier (295 to 632 ps at WC), so an input path into an SRAM address loses up to 350 ps
+  against a flop, which is the real skew between our neighbours' flops and our macros. A second
+  layout, on the RTL with the changes above but before the queue's body took the micro-op cache row
+  without waiting for the hit, gave 0 unrouted nets, 0 router DRC markers, a routed netlist proved
+  equal to the RTL, worst hold slack +65.2 ps at WC and +50.1 ps at BC, and worst setup slack -389.0
+  ps at WC, on the loop predictor's active index from the BTB's row select and the corrector's
+  response (BPU, register to register). Its placement left that path at -1,865 ps before repair,
+  against -606 ps for the worst path of the first layout, and the repair then judged the target out
+  of reach and took fewer steps. Other ends missed there too: the queue's body from F1 (-279.1 ps,
+  the path the later body change removes), the queue's occupancy from F1 (-225.3 ps), S2's mismatch
+  flop and the TAGE and corrector addresses (-220.8 to -197.2 ps), the queue's read pointer (-147.1
+  ps), the FTQ's restore registers (-77.6 ps) and the pre-decode redirect register (-35.8 ps).
+  Release 1.0's two layouts missed setup by -50.9 and -66.1 ps. The small build was not laid out in
+  this round.
 - ``.ci/run`` was not timed as a whole in this round. On a machine busy with other runs, lint to
   formal took about 25 minutes and the mutants 561 s, above the half hour that CI aims at. The rows
   run once, instrumented for coverage.
@@ -170,9 +191,11 @@ Weaknesses
   with the queue's own assertions proved alongside and the bound split per marked update, after
   24 minutes of PDR on a loaded machine. That is over the ten minutes that ``run.sh`` gives a
   proof, against under three minutes for the queue as it is, so that queue was not taken.
-- The synthesis estimate of the large build's setup slack is -8 ps with the loop predictor and the
-  corrector (+73 ps before them). The static timing of the same netlist, which ``make synth``
-  checks, has +137.6 ps. The estimate's worst path was not traced.
+- The synthesis estimate of the large build's setup slack is +13 ps with the loop predictor and
+  the corrector (-2 to -8 ps before this round's timing changes, +73 ps before the two predictors),
+  and +1 ps in the small build. Both worst paths run from the BTB's row select into the loop
+  predictor's active index, the path that missed by -389.0 ps in the second layout above. The
+  static timing of the same netlists, which ``make synth`` checks, has +212.7 and +147.7 ps.
 - Timing before layout comes from the synthesis estimate and from the static timing of the
   synthesized netlist with an ideal clock and ideal wires (``make synth``). That netlist has pins
   over the 320 ps slew limit on nets to SRAM macro pins and on the reset, which layout repairs.

@@ -323,6 +323,36 @@ module sq_uopq
     else remain = hit_keep_count + still_held;
   end
 
+  // The occupancy register takes the survivors less the lanes that refill, which equals the sums
+  // above (a_count_next). Survivors of the row are a prefix, so their count comes from the cut
+  // lane, and a cut body leaves no row survivor. This keeps the adders above off the kill.
+  logic [RowWidth-1:0] row_keep;
+  logic [RowWidth:0] row_edge;
+  logic [DecodeWidth:0] refill_edge;
+  sum_t row_keep_count;
+  sum_t kept;
+  sum_t taken;
+  sum_t count_next;
+
+  always_comb begin
+    for (int lane = 0; lane < RowWidth; lane++) begin
+      row_keep[lane] = (lane < InWidth && in_keep[lane]) || (lane < HitWidth && hit_keep[lane]);
+    end
+    row_edge = {1'b0, row_keep} ^ {row_keep, 1'b1};
+    row_keep_count = '0;
+    for (int count = 0; count <= RowWidth; count++) begin
+      row_keep_count |= row_edge[count] ? sum_t'(count) : '0;
+    end
+    kept = (body_cut != '0) ? sum_t'(body_cut_count) : sum_t'(body_count_q) + row_keep_count;
+
+    refill_edge = {1'b0, refill} ^ {refill, 1'b1};
+    taken = '0;
+    for (int count = 0; count <= DecodeWidth; count++) begin
+      taken |= refill_edge[count] ? sum_t'(count) : '0;
+    end
+    count_next = kept - taken;
+  end
+
   // Read pointer for every take count, from flops. The loaded lanes select one, because they
   // settle before the take count itself and are its thermometer code (a_refill_count).
   logic [DecodeWidth+1:0] loaded;
@@ -397,28 +427,36 @@ module sq_uopq
       body_count_q <= '0;
     end else if (hold) begin
       head_valid_q <= head_valid_q & ~head_kill;
-      body_count_q <= CountBits'(total);
+      body_count_q <= CountBits'(count_next);
     end else begin
       head_valid_q <= refill;
       body_read_q  <= read_next;
-      body_count_q <= CountBits'(remain);
+      body_count_q <= CountBits'(count_next);
     end
   end
 
+  // The whole row loads whenever it is not held. A lane that does not refill is left invalid and
+  // its payload is never read, so the redirect kill stays off the load enables of the wide row.
   always_ff @(posedge clk_i) begin
-    for (int lane = 0; lane < DecodeWidth; lane++) begin
-      if (refill[lane]) head_uop_q[lane] <= refill_uop[lane];
-    end
+    if (!hold) head_uop_q <= refill_uop;
   end
 
   // Every input lane is written at the tail, also one that goes straight to the head row, whose
   // slot the read pointer then skips. The slots past the tail are free, so a killed lane is harmless.
+  // The hit row is written there in every cycle without an F4 row while a whole row fits, hit or
+  // not, because the hit is decided late in F1 and must stay off the enables of the body.
+  logic hit_room;
+
+  assign hit_room = body_count_q <= CountBits'(BodyDepth - HitWidth);
+
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < RowWidth; lane++) begin
-      if (lane < HitWidth && hit_write && hit_valid_i[lane]) begin
+      if (write) begin
+        if (lane < InWidth && in_valid_i[lane]) begin
+          body_q[wrap(WideBits'(body_write)+WideBits'(lane))] <= in_uop_i[lane];
+        end
+      end else if (lane < HitWidth && hit_room) begin
         body_q[wrap(WideBits'(body_write)+WideBits'(lane))] <= hit_uop_i[lane];
-      end else if (lane < InWidth && write && in_valid_i[lane]) begin
-        body_q[wrap(WideBits'(body_write)+WideBits'(lane))] <= in_uop_i[lane];
       end
     end
   end
@@ -559,6 +597,11 @@ module sq_uopq
   ))
   else $error("sq_uopq: next read pointer differs from the refill count");
 
+  a_count_next :
+  assert property (@(posedge clk_i) disable iff (!live_q)
+      (kept == total) && (taken == take) && (count_next == (hold ? total : remain)))
+  else $error("sq_uopq: occupancy from the cut lane differs from the survivor sums");
+
   a_hold_room :
   assert property (@(posedge clk_i) disable iff (!live_q) hit_placed |-> !(&held_stay))
   else $error("sq_uopq: a block waits for S2 with no room to hold it");
@@ -579,6 +622,10 @@ module sq_uopq
   assert property (@(posedge clk_i) disable iff (!live_q)
       write |-> (CountBits'(InWidth) + body_count_q <= CountBits'(BodyDepth)))
   else $error("sq_uopq: write without room for a full row");
+
+  a_hit_written :
+  assert property (@(posedge clk_i) disable iff (!live_q) hit_write |-> hit_room && !write)
+  else $error("sq_uopq: a hit row taken without its body write");
 
   a_hit_room :
   assert property (@(posedge clk_i) disable iff (!live_q)
