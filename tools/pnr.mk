@@ -34,13 +34,15 @@ tool-pnr-synth-%:
 	@grep -E 'FLOW-040' $(PNR_DIR)/$*/syn/synth.log
 	@$(call area-report,$*,$(PNR_DIR)/$*/syn,make pnr)
 
-# Stock flow to the final report; the timing of every step goes to flow.log
+# Stock flow to the final report; the timing of every step goes to flow.log. The router's repair
+# otherwise stops early on every path once one path looks out of reach, so PNR_CLOSE_REACHABLE has
+# it go on closing the others.
 tool-pnr-flow-%:
 	@rm -rf $(PNR_DIR)/$*/flow && mkdir -p $(PNR_DIR)/$*/flow
 	cd $(PNR_DIR)/$*/flow && /usr/bin/time -f 'flow wall time %e s' \
 		$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
 		DESIGN_NAME=sq_ifu_$* FLOW_VARIANT=base WORK_HOME=$(PNR_DIR)/$*/flow \
-		OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
+		OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) PNR_CLOSE_REACHABLE=1 \
 		SYNTH_NETLIST_FILES=$(PNR_DIR)/$*/syn/sq_ifu_$*.v \
 		finish > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -40 $(PNR_DIR)/$*/flow.log; exit 1; }
 	@tail -1 $(PNR_DIR)/$*/flow.log
