@@ -81,42 +81,32 @@ targets below has had two rounds of work, and the figures are the best measured.
   visit to a history pattern, and a TAGE with unbounded tables of the same lengths over the same
   base, updated at once, still mispredicts 44 times against a limit of 40.6. The alternatives
   studied in the reference model are listed in the specification's direction-predictor section.
-- Layout (``make pnr``) of the large build on this round's RTL, before the timing changes below,
-  gave 0 unrouted nets, 0 router DRC markers, a routed netlist proved equal to the RTL, worst hold
-  slack +60.8 ps at WC and +50.6 ps at BC, and worst setup slack -67.2 ps at WC, from
-  ``redirect_valid_i`` to the pre-decode redirect register. That path ran through the F2 register,
-  whose adoption of S2's prediction waited for the back-end redirect, and on through pre-decode. The
-  F2 register now adopts S2's result by S2's own flops, the micro-op cache keep and the broadcast
-  keep bit are built from S2's flops and the two redirects that outrank an override, the micro-op
-  queue's head row loads without the kill, and its occupancy no longer sums survivors after the
-  kill. In the static timing of the synthesized netlist the back-end redirect's worst path into the
-  pre-decode redirect register went from +302 to +523 ps, into the micro-op cache fill record from
-  +297 to +669 ps and into the queue's head row from +395 to +684 ps. The other ends that missed in
-  that layout lie in the BPU and the FTQ: TAGE SRAM addresses from ``redirect_valid_i`` (-38.6 ps),
-  the micro-op cache fill record (-32.4 ps, on the F2 path above), the FTQ's restore registers
-  (-31.8 ps), the queue's occupancy (-15.4 ps), the statistical corrector's and indirect predictor's
-  addresses (-12.4 and -12.0 ps), the history state (-6.2 ps) and the loop predictor's active index
-  (-4.5 ps, register to register). The port delays count from the clock at the first valid flop of
-  the queue's head row, which arrived within 2 ps of the median of our flops' arrivals at both
-  corners in that layout (625 to 661 ps at WC, 359 to 383 ps at BC) and 15 and 20 ps before it in
-  the second layout below (832 to 894 ps at WC, 476 to 526 ps at BC). The tree reaches the SRAM
-  macros earlier (295 to 632 ps at WC), so an input path into an SRAM address loses up to 350 ps
-  against a flop, which is the real skew between our neighbours' flops and our macros. A second
-  layout, on the RTL with the changes above but before the queue's body took the micro-op cache row
-  without waiting for the hit, gave 0 unrouted nets, 0 router DRC markers, a routed netlist proved
-  equal to the RTL, worst hold slack +65.2 ps at WC and +50.1 ps at BC, and worst setup slack -389.0
-  ps at WC, on the loop predictor's active index from the BTB's row select and the corrector's
-  response (BPU, register to register). Its placement left that path at -1,865 ps before repair,
-  against -606 ps for the worst path of the first layout, and the repair then judged the target out
-  of reach and took fewer steps. Other ends missed there too: the queue's body from F1 (-279.1 ps,
-  the path the later body change removes), the queue's occupancy from F1 (-225.3 ps), S2's mismatch
-  flop and the TAGE and corrector addresses (-220.8 to -197.2 ps), the queue's read pointer (-147.1
-  ps), the FTQ's restore registers (-77.6 ps) and the pre-decode redirect register (-35.8 ps).
-  Release 1.0's two layouts missed setup by -50.9 and -66.1 ps. The small build was not laid out in
-  this round.
-- ``.ci/run`` was not timed as a whole in this round. On a machine busy with other runs, lint to
-  formal took about 25 minutes and the mutants 561 s, above the half hour that CI aims at. The rows
-  run once, instrumented for coverage.
+- Setup at the slow corner in the large build's layout (``make pnr``) is missed by 15.4 ps on this
+  RTL, after three layouts in this round (best figure; the small build passes with +260.0 ps). The
+  worst path runs from the row select of a BTB SRAM bank, through the way's tag compare and the hit,
+  into the loop predictor's binding and its active-entry index (``u_bpu.u_loop.active_index_q``), so
+  S1's SRAM read and the loop predictor's S1 work share one cycle. Registering the BTB's slot
+  offsets before the loop predictor binds them, or taking the active index from S2's flops, would
+  take that path apart. This has not been done. The same layout has 0 unrouted nets, 0 router DRC
+  markers, hold slack of +52.0 ps at WC and +45.4 ps at BC, and its routed netlist is proved equal to the
+  RTL. The first layout of this
+  round, on the RTL as the round began, missed by 67.2 ps from ``redirect_valid_i`` to the
+  pre-decode redirect register, through the F2 register's adoption of S2's result. The F2 register
+  now adopts S2's result by S2's own flops, the keep bits are built from S2's flops and the two
+  redirects that outrank an override, the micro-op queue's head row loads without the kill and its
+  occupancy comes from the cut lane, so that path and the micro-op cache fill record left the list.
+  A second layout on an RTL between the two missed by 389.0 ps on the same loop path, whose
+  placement left it at -1,865 ps before repair, and the repair then took fewer steps on every other
+  path. The flow now has the repair go on closing every path within reach (``tools/pnr.mk``). The
+  port delays count from the clock at the first valid flop of the micro-op queue's head row, which
+  arrived within 2 ps of the median of our flops' arrivals at both corners in the first layout. The
+  tree reaches the SRAM macros up to 350 ps before the flops, so an input path into an SRAM address
+  loses that much against a path into a flop, which is the real skew between our neighbours' flops
+  and our macros.
+- ``.ci/run`` took 52 minutes in a clean clone of this RTL, on a machine that ran both layouts, a
+  synthesis and the gate-level test at the same time, against the half hour that CI aims at. The
+  proofs now run beside the tests. The mutants took 848 s of it. The rows run once, instrumented
+  for coverage.
 - The plan's flop line for history buffer, folds, return stack and checkpoint copies is 1.5 Kbit
   in the small build; the design uses 1,537 bits plus 49 for S2's return-stack action. The build's
   total stays under its 24 Kbit limit.
@@ -191,11 +181,10 @@ Weaknesses
   with the queue's own assertions proved alongside and the bound split per marked update, after
   24 minutes of PDR on a loaded machine. That is over the ten minutes that ``run.sh`` gives a
   proof, against under three minutes for the queue as it is, so that queue was not taken.
-- The synthesis estimate of the large build's setup slack is +13 ps with the loop predictor and
-  the corrector (-2 to -8 ps before this round's timing changes, +73 ps before the two predictors),
-  and +1 ps in the small build. Both worst paths run from the BTB's row select into the loop
-  predictor's active index, the path that missed by -389.0 ps in the second layout above. The
-  static timing of the same netlists, which ``make synth`` checks, has +212.7 and +147.7 ps.
+- The synthesis estimate of setup slack is +5 ps in the large build and +36 ps in the small one
+  (``make synth``), against +162.6 and +94.9 ps in the static timing of the same netlists. The
+  estimate's worst path in both builds is the BTB-to-loop-predictor path that misses in the large
+  build's layout.
 - Timing before layout comes from the synthesis estimate and from the static timing of the
   synthesized netlist with an ideal clock and ideal wires (``make synth``). That netlist has pins
   over the 320 ps slew limit on nets to SRAM macro pins and on the reset, which layout repairs.

@@ -69,8 +69,8 @@ addition of the requirements, a loop predictor and a statistical corrector besid
 builds too, and accuracy is now scored at the design's update timing (below). No data corruption or
 hang is known. `doc/known_issues.rst` lists what is still missed or open: conditional MPKI within
 5 % of the reference model on seven programs, 0.7 times the gshare on `threebr` and `bankloop`
-(which the reference model misses too), delivery on `uop_quiet`, and the layout of this RTL,
-which has not been run.
+(which the reference model misses too), delivery on `uop_quiet`, and setup at the slow corner in
+the large build's layout, which misses by 15.4 ps on one path from the BTB into the loop predictor.
 
 ## Measured results
 
@@ -82,15 +82,16 @@ Figures come from the `MEASURE` lines of `make test`, from `make synth`, `make p
 | flops outside SRAM macros | 32.8 Kbit (33,537 bits) | 19.5 Kbit (19,969 bits) | 48 / 24 Kbit | `make synth` |
 | flops that the loop predictor and corrector add | 2,949 bits | 1,768 bits | 3,072 / 2,048 bits | `make synth` |
 | SRAM macros from synthesis: count, area | 502, 59,396.7 µm² | 290, 26,427.8 µm² | none | `make synth` |
-| standard-cell area from synthesis | 43,917.4 µm² | 22,902.8 µm² | none | `make synth` |
-| setup slack at 2.5 ns, slow corner (synthesis estimate) | -8 ps | +44 ps | 0 | `make synth` |
-| setup slack at 2.5 ns, slow corner (static timing of the synthesized netlist, ideal clock and wires) | +137.6 ps | +175.6 ps | 0 | `make synth` |
-| layout, whole build: worst setup slack WC / BC | -66.1 / +542.1 ps | +133.6 / +571.9 ps | 0 | `make pnr` |
-| layout: worst hold slack WC / BC | +106.1 / -20.9 ps | +95.7 / +7.8 ps | 0 | `make pnr` |
+| standard-cell area from synthesis | 43,865.7 µm² | 22,820.3 µm² | none | `make synth` |
+| setup slack at 2.5 ns, slow corner (synthesis estimate) | +5 ps | +36 ps | 0 | `make synth` |
+| setup slack at 2.5 ns, slow corner (static timing of the synthesized netlist, ideal clock and wires) | +162.6 ps | +94.9 ps | 0 | `make synth` |
+| layout, whole build: worst setup slack WC / BC | -15.4 / +517.8 ps | +260.0 / +647.8 ps | 0 | `make pnr` |
+| layout: worst hold slack WC / BC | +52.0 / +45.4 ps | +31.6 / +46.5 ps | 0 | `make pnr` |
 | layout: unrouted nets, router DRC violations | 0, 0 | 0, 0 | 0 | `make pnr` |
-| layout: area of cells and macros, cells after routing | 106,910 µm², 353,572 | 48,403 µm², 166,612 | none | `make pnr` |
+| layout: design area, cells after routing | 116,284 µm², 436,557 | 54,344 µm², 210,149 | none | `make pnr` |
+| layout: macro footprint, standard-cell area after repair and clock tree | 63,899.0 µm², 51,279.6 µm² | 28,494.5 µm², 25,470.7 µm² | none | `make pnr` |
 | routed netlist equal to the RTL | proved | proved | proved | `make pnr` |
-| gate-level test from X, `uop_falsehit` rows | pass, 13,191 cycles | pass, 5,552 cycles | pass | `make gate` |
+| gate-level test from X, `uop_falsehit` rows | pass, 13,331 cycles | pass, 5,548 cycles | pass | `make gate` |
 | redirect penalty on a micro-op cache hit, `penalty` rows (min, median, max) | 4, 4, 4 | 4, 4, 4 | 4 | `make test` |
 | redirect penalty on an instruction-cache hit with an ITLB hit, `penalty` rows | 4, 4, 6 | 4, 4, 7 | 8 | `make test` |
 | top-level rows whose every back-end redirect meets both penalty limits | 86 of 86 | 71 of 71 | all | `make test` |
@@ -100,11 +101,9 @@ Figures come from the `MEASURE` lines of `make test`, from `make synth`, `make p
 | demand misses per 1,000 instructions, `bigloop`, prefetch on / off | 111.4 / 247.2 | 79.8 / 263.3 | none | `make test` |
 | bimodal update drops, `bankloop` rows | 0 of 42,009 | 0 of 49,506 | 0 | `make test` |
 
-The flop figures, the synthesis estimate and the static timing come from `make synth` of this RTL.
-The line for the loop predictor and corrector compares the RTL with the two added against release
-1.0's (see the known issues). The layout and gate-level figures come from release 1.0's RTL, with
-the settings then in `syn/pnr/`, and have not been measured on this RTL. The large build's one layout in this
-round, on an earlier RTL of the round, is described in the known issues.
+The flop, area and timing figures of `make synth` and the layout figures of `make pnr` come from
+runs on this RTL. The line for the loop predictor and corrector compares the RTL with the two added
+against release 1.0's (see the known issues). The gate-level rows come from `make gate` of this RTL.
 
 The area figures of synthesis are Liberty areas of the synthesized netlist. `make synth` prints the
 SRAM macros by name with their count and area, and the standard-cell area in total and per unit.
@@ -113,14 +112,11 @@ core's own logic. Flops and macros belong to the unit of their instance path. Th
 so every other cell is given to the unit that most of its loads belong to, or, if it drives only
 output ports, to the unit of most of its drivers. Logic that one unit computes for another is thus
 counted in the unit that reads it. The area report fails when its total differs from the area that
-synthesis gives, or when the units do not add up to it. The area rows and the two tables below
-come from a `make synth` run on an RTL that may differ slightly from this one. Each line of the
-area report gives one row, so a new run refreshes them.
+synthesis gives, or when the units do not add up to it. Each line of the area report gives one row
+of the tables below.
 
 After layout, `make pnr` prints the macro footprint of the LEF views and the standard-cell area,
-which now holds the buffers of timing repair and of the clock tree. In a layout of the large build
-these were 63,899.0 µm² for the 502 macros, against 59,396.7 µm² of Liberty area, and 51,034.6 µm²
-of standard cells.
+which then holds the buffers of timing repair and of the clock tree (the results table above).
 
 | SRAM macro | large: count, area | small: count, area |
 |---|---|---|
@@ -134,29 +130,29 @@ of standard cells.
 
 | unit | large: standard-cell area, flops | small: standard-cell area, flops |
 |---|---|---|
-| `u_bpu` | 2,644.8 µm², 1,014 | 1,465.2 µm², 825 |
-| `u_bpu.u_bim` | 1,079.9 µm², 707 | 717.8 µm², 436 |
-| `u_bpu.u_btb` | 1,201.9 µm², 436 | 1,125.3 µm², 393 |
-| `u_bpu.u_hist` | 2,437.2 µm², 1,232 | 625.7 µm², 392 |
-| `u_bpu.u_ind` | 1,180.3 µm², 594 | 978.3 µm², 579 |
-| `u_bpu.u_loop` | 2,494.8 µm², 2,218 | 1,240.1 µm², 1,065 |
-| `u_bpu.u_ras` | 1,014.9 µm², 1,515 | 528.1 µm², 761 |
-| `u_bpu.u_sc` | 858.0 µm², 374 | 873.0 µm², 350 |
-| `u_bpu.u_tage` | 4,062.0 µm², 1,417 | 2,557.8 µm², 943 |
-| `u_bpu.u_ubtb` | 1,577.9 µm², 2,565 | 644.5 µm², 996 |
-| `u_decode` | 789.5 µm², 378 | 319.7 µm², 186 |
-| `u_f2_reg` | 514.2 µm², 434 | 218.2 µm², 303 |
-| `u_fetch` | 1,503.8 µm², 321 | 1,066.2 µm², 315 |
-| `u_fetch.u_icache` | 1,197.2 µm², 1,418 | 801.1 µm², 897 |
-| `u_fetch.u_itlb` | 1,610.3 µm², 3,478 | 802.0 µm², 1,781 |
-| `u_fetch.u_uopc` | 2,775.5 µm², 3,320 | 1,610.0 µm², 2,064 |
-| `u_ftq` | 4,299.4 µm², 7,014 | 2,890.0 µm², 4,562 |
-| `u_ifu` | 290.4 µm², 62 | 190.0 µm², 62 |
-| `u_pd_align.u_align` | 141.8 µm², 297 | 74.1 µm², 161 |
-| `u_pd_align.u_predecode` | 100.8 µm², 141 | 99.5 µm², 143 |
-| `u_regs` | 692.3 µm², 878 | 644.1 µm², 878 |
-| `u_uopq` | 11,450.5 µm², 3,724 | 3,432.0 µm², 1,877 |
-| total | 43,917.4 µm², 33,537 | 22,902.8 µm², 19,969 |
+| `u_bpu` | 2,319.8 µm², 1,014 | 1,471.6 µm², 825 |
+| `u_bpu.u_bim` | 1,045.1 µm², 707 | 694.2 µm², 436 |
+| `u_bpu.u_btb` | 1,315.9 µm², 436 | 1,097.5 µm², 393 |
+| `u_bpu.u_hist` | 2,661.7 µm², 1,232 | 615.4 µm², 392 |
+| `u_bpu.u_ind` | 1,141.8 µm², 594 | 1,000.0 µm², 579 |
+| `u_bpu.u_loop` | 2,874.7 µm², 2,218 | 1,285.3 µm², 1,065 |
+| `u_bpu.u_ras` | 1,013.7 µm², 1,515 | 524.8 µm², 761 |
+| `u_bpu.u_sc` | 875.2 µm², 374 | 868.8 µm², 350 |
+| `u_bpu.u_tage` | 4,002.6 µm², 1,417 | 2,546.5 µm², 943 |
+| `u_bpu.u_ubtb` | 1,568.3 µm², 2,565 | 640.7 µm², 996 |
+| `u_decode` | 807.5 µm², 379 | 323.5 µm², 186 |
+| `u_f2_reg` | 601.3 µm², 434 | 289.4 µm², 303 |
+| `u_fetch` | 1,536.6 µm², 321 | 1,028.1 µm², 315 |
+| `u_fetch.u_icache` | 1,177.2 µm², 1,418 | 772.2 µm², 897 |
+| `u_fetch.u_itlb` | 1,606.1 µm², 3,478 | 808.8 µm², 1,781 |
+| `u_fetch.u_uopc` | 2,671.2 µm², 3,320 | 1,596.8 µm², 2,064 |
+| `u_ftq` | 4,306.9 µm², 7,014 | 2,908.3 µm², 4,562 |
+| `u_ifu` | 267.1 µm², 62 | 203.9 µm², 62 |
+| `u_pd_align.u_align` | 137.6 µm², 297 | 76.8 µm², 161 |
+| `u_pd_align.u_predecode` | 98.4 µm², 141 | 99.6 µm², 143 |
+| `u_regs` | 643.9 µm², 878 | 681.8 µm², 878 |
+| `u_uopq` | 11,193.1 µm², 3,723 | 3,286.6 µm², 1,877 |
+| total | 43,865.7 µm², 33,537 | 22,820.3 µm², 19,969 |
 
 Conditional mispredicts per 1,000 instructions (`make test`). The limits are at most 5 % above the
 reference model and at most 0.7 times the gshare of equal storage, both scored at the design's
@@ -171,26 +167,26 @@ predictor, the corrector or both turned off.
 
 | program | large: design, reference, gshare, instant reference | large: off | small: design, reference, gshare, instant reference | gshare ratio |
 |---|---|---|---|---|
-| `sort` | 33.38, 33.04, 50.17, 32.76 | 33.90 | 32.80, 32.91, 48.23, 32.80 | yes |
+| `sort` | 33.38, 33.06, 50.17, 32.76 | 33.90 | 32.80, 32.91, 48.23, 32.80 | yes |
 | `interp` | 0.036, 0.042, 0.149, 0.030 | 0.036 | 0.036, 0.036, 0.155, 0.030 | yes |
-| `recurse` | 1.80, 1.68, 3.06, 1.62 | 1.82 | 1.78, 1.76, 3.02, 1.75 | yes |
-| `databranch` | 27.27, 23.28, 58.59, 23.41 | 29.58 | 38.59, 30.02, 63.69, 30.68 | no (random data) |
-| `twosite` | 0.16, 0.12, 0.54, 0.08 | 0.16 | 0.12, 0.11, 0.47, 0.08 | yes |
+| `recurse` | 1.80, 1.69, 3.06, 1.62 | 1.82 | 1.79, 1.76, 3.02, 1.75 | yes |
+| `databranch` | 27.27, 23.32, 58.59, 23.41 | 29.57 | 38.59, 30.02, 63.69, 30.68 | no (random data) |
+| `twosite` | 0.16, 0.12, 0.54, 0.07 | 0.16 | 0.12, 0.11, 0.47, 0.07 | yes |
 | `threebr` | 1.05, 0.90, 0.97, 0.70 | 1.28 | 0.97, 0.90, 0.97, 0.70 | yes |
 | `bytecode` | 0.244, 0.212, 4.030, 0.205 | 0.242 | 0.231, 0.221, 5.466, 0.208 | yes |
-| `treewalk` | 4.71, 4.73, 29.62, 4.58 | 4.88 | 5.10, 5.13, 38.67, 4.97 | yes |
-| `deeprec` | 40.21, 40.50, 50.05, 40.57 | 40.91 | 40.53, 40.39, 47.88, 40.54 | no (random data) |
+| `treewalk` | 4.71, 4.73, 29.62, 4.58 | 4.88 | 5.10, 5.12, 38.67, 4.97 | yes |
+| `deeprec` | 40.21, 40.47, 50.05, 40.57 | 40.91 | 40.53, 40.39, 47.88, 40.54 | no (random data) |
 | `dispatch` | 0.032, 0.034, 2.415, 0.032 | 0.037 | 0.034, 0.035, 2.411, 0.034 | yes |
 | `bigloop` | 82.80, 82.35, 82.60, 82.71 | 83.11 | 82.75, 82.71, 82.89, 82.71 | no (random data) |
 | `bankloop` | 0.367, 0.277, 0.226, 0.277 | 0.367 | 0.226, 0.226, 0.226, 0.220 | yes |
-| `loopcount` | 45.53, 45.17, 63.24, 44.87 | 46.90 | 44.51, 44.33, 60.58, 44.36 | no (random data) |
-| `looplong` | 43.54, 43.22, 46.64, 43.36 | 44.24 | 43.63, 43.70, 46.44, 43.32 | no (random data) |
-| `loopskip` | 61.99, 62.79, 94.97, 63.65 | 67.30 | 60.78, 63.25, 86.27, 63.74 | no (random data) |
-| `scbias` | 42.27, 40.92, 56.21, 40.97 | 43.32 | 41.00, 41.03, 55.14, 40.98 | no (random data) |
-| `uop_falsehit` | 7.50, 8.44, 14.07, 3.52 | | 3.52, 3.52, 9.14, 3.28 | no |
+| `loopcount` | 45.53, 44.72, 63.24, 44.35 | 46.90 | 44.51, 44.29, 60.58, 44.28 | no (random data) |
+| `looplong` | 43.54, 43.22, 46.64, 43.36 | 44.24 | 43.61, 43.79, 46.45, 43.32 | no (random data) |
+| `loopskip` | 61.99, 61.18, 94.97, 62.02 | 67.30 | 60.78, 61.44, 86.27, 62.09 | no (random data) |
+| `scbias` | 42.27, 40.95, 56.21, 40.97 | 43.32 | 40.99, 41.03, 55.14, 40.98 | no (random data) |
+| `uop_falsehit` | 7.50, 8.44, 14.06, 3.52 |  | 3.52, 3.52, 9.14, 3.28 | no |
 
 The two new predictors gain most on the loop programs (`loopskip` 67.30 to 61.99, `loopcount`
-46.90 to 45.53) and on `databranch` (29.58 to 27.27), and add mispredicts on `bytecode` (0.242 to
+46.90 to 45.53) and on `databranch` (29.57 to 27.27), and add mispredicts on `bytecode` (0.242 to
 0.244) only. In the large build's `looplong` row the loop predictor is right 5,597 times and wrong
 once, and the corrector inverts 454 directions rightly and 428 wrongly, so its gain there is small.
 
@@ -220,7 +216,8 @@ make pnr      # layout of both builds at both corners, report check, equivalence
 ```
 
 `.ci/run` runs the first six. `make synth`, `make gate` and `make pnr` run outside CI; the last
-takes about 9 minutes for the small build and 36 for the large on two threads.
+took about 18 minutes for the small build on two threads and 44 for the large on four, each with
+its equivalence check, on a machine busy with other runs.
 
 `make test` closes with one line, `N passed, N failed, N known to fail`. Every top-level row checks
 the delivered stream against the ISA simulator's trace, the return stack and history against the
@@ -229,7 +226,7 @@ cache hit, instruction-cache hit with an ITLB hit, or neither, which has no limi
 `+known_miss=` knob names the limits that it misses for a reason given in the known issues; such a
 miss is reported as KNOWN and does not fail the run, while every other check of the row still
 does. Every row of `dv/tests/list` runs under Verilator, whose instrumented runs give the line and
-branch coverage of `make coverage` (99.8 % of lines and 99.7 % of branches, target 90 %, with the
+branch coverage of `make coverage` (99.8 % of lines and 99.8 % of branches, target 90 %, with the
 exclusions and their reasons in `dv/cov/`). The rows tagged `+team_sim` also run under the team simulator. They hold at least one
 row of every program and of both builds, and the run fails when a program of the list has none. A
 row's `+cover=` knob names the corner cases of the requirements that the row must reach, and every
