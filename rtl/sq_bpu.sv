@@ -30,8 +30,9 @@ module sq_bpu
     input  sq_ftq_idx_t alloc_idx_i,
     input  logic        alloc_phase_i,
 
-    // Final prediction (S2)
+    // Final prediction (S2). s2_live_o is the S2 flop alone, before this cycle's redirect.
     output logic          s2_valid_o,
+    output logic          s2_live_o,
     output sq_ftq_idx_t   s2_idx_o,
     output sq_pred_t      s2_pred_o,
     output sq_pred_meta_t s2_meta_o,
@@ -844,6 +845,7 @@ module sq_bpu
   // S2 outputs. A redirect naming this block keeps its write; any older one squashes it.
   assign override_valid = s2_valid_q && s2_mismatch_q;
   assign s2_valid_o = s2_valid_q && (!redirect_o.valid || (redirect_o.ftq_idx == s2_idx_q));
+  assign s2_live_o = s2_valid_q;
   assign s2_idx_o = s2_idx_q;
   assign s2_pred_o = s2_pred_q;
   assign s2_override_o = override_valid;

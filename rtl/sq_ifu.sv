@@ -103,8 +103,7 @@ module sq_ifu
   logic restore_empty;
   logic retire_valid;
   sq_ftq_ptr_t retire_ptr;
-  logic s1_live_q;
-  logic s2_live_q;
+  logic s2_live;
 
   // FTQ to F0
   logic fetch_valid;
@@ -244,6 +243,7 @@ module sq_ifu
       .alloc_idx_i        (alloc_idx),
       .alloc_phase_i      (alloc_phase),
       .s2_valid_o         (s2_valid),
+      .s2_live_o          (s2_live),
       .s2_idx_o           (s2_idx),
       .s2_pred_o          (s2_pred),
       .s2_meta_o          (s2_meta),
@@ -436,7 +436,7 @@ module sq_ifu
       .evict_way_i   (evict_way),
       .redirect_i    (redirect),
       .ftq_head_i    (ftq_head),
-      .s2_live_i     (s2_live_q),
+      .s2_live_i     (s2_live),
       .s2_override_i (s2_override),
       .s2_idx_i      (s2_idx),
       .s2_pred_i     (s2_pred),
@@ -593,18 +593,6 @@ module sq_ifu
         ((pd_valid && (pd_block.ftq_idx == s2_idx)) || keep_ready);
   end
 
-  // S2 occupancy before the redirect's squash, as the BPU keeps it: S1 holds the block allocated in
-  // the previous cycle, and S2 the block of S1 that no redirect met
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_live_q <= 1'b0;
-      s2_live_q <= 1'b0;
-    end else begin
-      s1_live_q <= alloc_valid && alloc_ready;
-      s2_live_q <= s1_live_q && !redirect.valid;
-    end
-  end
-
   // Pre-decode redirect register. Pre-decode settles late in F2, so its redirect goes to the
   // arbiter one cycle later, while its block is in F3. A redirect of this cycle that squashes the
   // block also drops its pending pre-decode redirect.
@@ -705,11 +693,6 @@ module sq_ifu
   else $error("sq_ifu: micro-op lanes are not packed from lane 0");
 
   // Redirect selects built from S2's flops against the arbiter's output
-  a_s2_live :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s2_valid == (s2_live_q && (!redirect.valid || (redirect.ftq_idx == s2_idx))))
-  else $error("sq_ifu: S2 occupancy differs from the BPU's");
-
   a_keep_as_arbiter :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (override_wins == (redirect_arb.valid && (redirect_arb.src == SqSrcOverride))) &&
