@@ -101,9 +101,11 @@ Figures come from the `MEASURE` lines of `make test`, from `make synth`, `make p
 | demand misses per 1,000 instructions, `bigloop`, prefetch on / off | 111.4 / 247.2 | 79.8 / 263.3 | none | `make test` |
 | bimodal update drops, `bankloop` rows | 0 of 42,009 | 0 of 49,506 | 0 | `make test` |
 
-The flop, area and timing figures of `make synth` and the layout figures of `make pnr` come from
-runs on this RTL. The line for the loop predictor and corrector compares the RTL with the two added
-against release 1.0's (see the known issues). The gate-level rows come from `make gate` of this RTL.
+The flop, area and timing figures of `make synth`, the layout figures of `make pnr` and the
+gate-level rows of `make gate` come from runs on the RTL before its last change, which takes S2's
+occupancy from the BPU's own flop instead of a copy of two BPU flops in the core and was checked by
+lint, elaboration, unit and top-level rows only. The line for the loop predictor and corrector
+compares the RTL with the two added against release 1.0's (see the known issues).
 
 The area figures of synthesis are Liberty areas of the synthesized netlist. `make synth` prints the
 SRAM macros by name with their count and area, and the standard-cell area in total and per unit.
