@@ -101,10 +101,11 @@ Figures come from the `MEASURE` lines of `make test`, from `make synth`, `make p
 | demand misses per 1,000 instructions, `bigloop`, prefetch on / off | 111.4 / 247.2 | 79.8 / 263.3 | none | `make test` |
 | bimodal update drops, `bankloop` rows | 0 of 42,009 | 0 of 49,506 | 0 | `make test` |
 
-The flop, area and timing figures of `make synth`, the layout figures of `make pnr` and the
-gate-level rows of `make gate` come from runs on the RTL before its last change, which takes S2's
-occupancy from the BPU's own flop instead of a copy of two BPU flops in the core and was checked by
-lint, elaboration, unit and top-level rows only. The line for the loop predictor and corrector
+The layout figures come from `make pnr` of this RTL. The small build's routed netlist is proved
+equal to it. For the large build the proof was run on the RTL before its last change, which takes
+S2's occupancy from the BPU's own flop instead of a copy of two BPU flops in the core; both RTLs
+gave byte-identical synthesized and routed netlists. The flop, area and timing figures of
+`make synth` and the gate-level rows of `make gate` come from that RTL before the last change. The line for the loop predictor and corrector
 compares the RTL with the two added against release 1.0's (see the known issues).
 
 The area figures of synthesis are Liberty areas of the synthesized netlist. `make synth` prints the
