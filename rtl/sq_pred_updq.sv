@@ -1,7 +1,7 @@
 // Commit-update queue of one banked predictor array.
-// Entries are kept in age order (slot 0 oldest, collapsing on removal). Every bank that the
-// prediction does not read takes its oldest ready entry, so updates to different banks retire in
-// parallel. An entry that has waited UpdMaxWait cycles raises aged_o, and the owner holds S0 so
+// An entry stays in the slot that it was pushed into until it retires, and an age matrix orders
+// the slots. Every bank that the prediction does not read takes its oldest ready entry, so updates
+// to different banks retire in parallel. An entry that has waited UpdMaxWait cycles raises aged_o, and the owner holds S0 so
 // that the entry finds its bank free, except in the cycle after a redirect, where the aged entry
 // yields its bank to the prediction and waits one more cycle. With Rmw set an entry reads its row,
 // takes the modified row from the array in the next cycle and writes it later. After reset the
@@ -54,8 +54,6 @@ module sq_pred_updq
   localparam int unsigned Depth = Cfg.UpdQueueDepth;
   localparam int unsigned MaxWait = Cfg.UpdMaxWait;
   localparam int unsigned WaitBits = $clog2(MaxWait + 1);
-  localparam int unsigned SlotBits = $clog2(Depth + 1);
-  localparam int unsigned IdxBits = (Depth > 1) ? $clog2(Depth) : 1;
 
   typedef enum logic [1:0] {
     StateRead    = 2'd0,
@@ -80,7 +78,7 @@ module sq_pred_updq
   assign sweep_o = sweep_q;
   assign sweep_row_o = sweep_row_q;
 
-  // Entry storage, slot 0 oldest
+  // Entry storage
   logic [Depth-1:0] valid_q;
   entry_state_e [Depth-1:0] state_q;
   logic [Depth-1:0][WaitBits-1:0] wait_q;
@@ -91,9 +89,33 @@ module sq_pred_updq
   logic [Depth-1:0] valid_d;
   entry_state_e [Depth-1:0] state_d;
   logic [Depth-1:0][WaitBits-1:0] wait_d;
-  logic [Depth-1:0][BankBits-1:0] bank_d;
-  logic [Depth-1:0][RowBits-1:0] row_d;
-  logic [Depth-1:0][DataBits-1:0] data_d;
+
+  logic [Depth-1:0] picked;
+  logic [Depth-1:0] remove;
+  logic [Depth-1:0] open_slots;
+  logic [Depth-1:0] push_slot;
+  logic push_accept;
+
+  // Age matrix. One flop per pair of slots says whether the lower slot holds the older entry, and
+  // older[slot][other] reads it for both orders. Bits of a free slot are left stale, because the
+  // push into a slot rewrites all of its pairs and every reader masks with valid_q.
+  logic [Depth-1:0][Depth-1:0] older;
+
+  for (genvar first = 0; first < Depth; first++) begin : g_age
+    for (genvar second = first + 1; second < Depth; second++) begin : g_pair
+      logic first_older_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) first_older_q <= 1'b0;
+        else if (push_slot[second]) first_older_q <= 1'b1;
+        else if (push_slot[first]) first_older_q <= 1'b0;
+      end
+
+      assign older[second][first] = first_older_q;
+      assign older[first][second] = !first_older_q;
+    end
+    assign older[first][first] = 1'b0;
+  end
 
   // Eligibility
   logic [Depth-1:0] older_same_row;
@@ -104,8 +126,9 @@ module sq_pred_updq
   always_comb begin
     for (int unsigned slot = 0; slot < Depth; slot++) begin
       older_same_row[slot] = 1'b0;
-      for (int unsigned older = 0; older < slot; older++) begin
-        if (valid_q[older] && bank_q[older] == bank_q[slot] && row_q[older] == row_q[slot]) begin
+      for (int unsigned other = 0; other < Depth; other++) begin
+        if (valid_q[other] && older[slot][other] && bank_q[other] == bank_q[slot] &&
+            row_q[other] == row_q[slot]) begin
           older_same_row[slot] = 1'b1;
         end
       end
@@ -118,7 +141,7 @@ module sq_pred_updq
 
   assign aged_o = aged != '0;
 
-  // Per-bank select: oldest ready entry when prediction leaves the bank free. Waits grow with age,
+  // Per-bank select: the ready entry with no older ready entry on its bank. Waits grow with age,
   // so an aged entry is always the oldest ready one of its bank. An aged entry on the bank that the
   // prediction reads stays aged and goes in the next cycle. The candidates come from flops, and
   // the prediction's bank only gates them, because it arrives late from the index hash.
@@ -129,19 +152,13 @@ module sq_pred_updq
 
   always_comb begin
     for (int unsigned bank = 0; bank < Banks; bank++) begin
-      logic found;
       pred_reads[bank] = pred_valid_i && pred_bank_i == BankBits'(bank);
       for (int unsigned slot = 0; slot < Depth; slot++) begin
         bank_aged[bank][slot]  = aged[slot] && bank_q[slot] == BankBits'(bank);
         bank_ready[bank][slot] = ready[slot] && bank_q[slot] == BankBits'(bank);
       end
-      cand[bank] = '0;
-      found = 1'b0;
       for (int unsigned slot = 0; slot < Depth; slot++) begin
-        if (!found && bank_ready[bank][slot]) begin
-          cand[bank][slot] = 1'b1;
-          found = 1'b1;
-        end
+        cand[bank][slot] = bank_ready[bank][slot] && (bank_ready[bank] & older[slot]) == '0;
       end
     end
   end
@@ -177,111 +194,44 @@ module sq_pred_updq
     end
   end
 
-  // Next state: phase changes, removal with collapse, then push. The wait runs on through the
-  // read, so a read-modify-write that was aged at its read is aged again at its write. It is built
-  // for every bank that prediction may read and for no read, and the prediction's bank selects one
-  // at the end, so that the index hash does not sit in front of the collapse.
-  typedef struct packed {
-    logic [Depth-1:0] valid;
-    entry_state_e [Depth-1:0] state;
-    logic [Depth-1:0][WaitBits-1:0] wait_count;
-    logic [Depth-1:0][BankBits-1:0] bank;
-    logic [Depth-1:0][RowBits-1:0] row;
-    logic [Depth-1:0][DataBits-1:0] data;
-    logic [Depth-1:0] picked;
-    logic [Depth-1:0] remove;
-    logic accept;
-  } next_t;
-
-  next_t [Banks:0] next_case;
-  next_t next_sel;
-  logic push_accept;
-  logic [Depth-1:0] picked;
-  logic [Depth-1:0] remove;
-
+  // Picks of this cycle. Each slot compares the prediction's bank with its own, so the late hash
+  // gates one bit per slot and nothing moves between slots.
   always_comb begin
-    for (int unsigned blocked = 0; blocked <= Banks; blocked++) begin
-      logic [Depth-1:0] case_picked;
-      logic [Depth-1:0] mod_valid;
-      entry_state_e [Depth-1:0] mod_state;
-      logic [Depth-1:0][WaitBits-1:0] mod_wait;
-      logic [Depth-1:0][DataBits-1:0] mod_data;
-      logic [SlotBits-1:0] kept;
-      logic [IdxBits-1:0] kept_idx;
-
-      case_picked = '0;
+    for (int unsigned slot = 0; slot < Depth; slot++) begin
+      picked[slot] = 1'b0;
       for (int unsigned bank = 0; bank < Banks; bank++) begin
-        if (bank != blocked) case_picked = case_picked | cand[bank];
+        if (cand[bank][slot]) picked[slot] = 1'b1;
       end
-
-      mod_valid = valid_q;
-      mod_state = state_q;
-      mod_wait = wait_q;
-      mod_data = data_q;
-      next_case[blocked].picked = case_picked;
-      next_case[blocked].remove = '0;
-      for (int unsigned slot = 0; slot < Depth; slot++) begin
-        if (case_picked[slot] && (!Rmw || state_q[slot] == StateWrite)) begin
-          next_case[blocked].remove[slot] = 1'b1;
-          mod_valid[slot] = 1'b0;
-        end else if (case_picked[slot]) begin
-          mod_state[slot] = StateReading;
-        end else if (reading[slot]) begin
-          mod_state[slot] = StateWrite;
-          mod_data[slot]  = rmw_wdata_i[bank_q[slot]];
-        end
-        if (valid_q[slot] && wait_q[slot] != WaitBits'(MaxWait)) begin
-          mod_wait[slot] = wait_q[slot] + 1'b1;
-        end
-      end
-
-      // Survivors move down over the removed slots, keeping their order
-      next_case[blocked].valid = '0;
-      next_case[blocked].state = mod_state;
-      next_case[blocked].wait_count = mod_wait;
-      next_case[blocked].bank = bank_q;
-      next_case[blocked].row = row_q;
-      next_case[blocked].data = mod_data;
-      kept = '0;
-      for (int unsigned slot = 0; slot < Depth; slot++) begin
-        if (mod_valid[slot]) begin
-          kept_idx = IdxBits'(kept);
-          next_case[blocked].valid[kept_idx] = 1'b1;
-          next_case[blocked].state[kept_idx] = mod_state[slot];
-          next_case[blocked].wait_count[kept_idx] = mod_wait[slot];
-          next_case[blocked].bank[kept_idx] = bank_q[slot];
-          next_case[blocked].row[kept_idx] = row_q[slot];
-          next_case[blocked].data[kept_idx] = mod_data[slot];
-          kept = kept + 1'b1;
-        end
-      end
-      kept_idx = IdxBits'(kept);
-
-      // Push behind the survivors
-      next_case[blocked].accept = push_valid_i && !sweep_q && kept != SlotBits'(Depth);
-      if (next_case[blocked].accept) begin
-        next_case[blocked].valid[kept_idx] = 1'b1;
-        next_case[blocked].state[kept_idx] = Rmw ? StateRead : StateWrite;
-        next_case[blocked].wait_count[kept_idx] = '0;
-        next_case[blocked].bank[kept_idx] = push_bank_i;
-        next_case[blocked].row[kept_idx] = push_row_i;
-        next_case[blocked].data[kept_idx] = push_data_i;
-      end
+      picked[slot] = picked[slot] && !(pred_valid_i && pred_bank_i == bank_q[slot]);
+      remove[slot] = picked[slot] && (!Rmw || state_q[slot] == StateWrite);
     end
   end
 
-  assign next_sel = pred_valid_i ? next_case[pred_bank_i] : next_case[Banks];
-  assign push_accept = next_sel.accept;
-  assign picked = next_sel.picked;
-  assign remove = next_sel.remove;
-  assign valid_d = next_sel.valid;
-  assign state_d = next_sel.state;
-  assign wait_d = next_sel.wait_count;
-  assign bank_d = next_sel.bank;
-  assign row_d = next_sel.row;
-  assign data_d = next_sel.data;
-
+  // Push into the lowest free slot, or into a slot that retires in this cycle
+  assign open_slots  = ~valid_q | remove;
+  assign push_accept = push_valid_i && !sweep_q && open_slots != '0;
+  assign push_slot   = push_accept ? open_slots & ~(open_slots - 1'b1) : '0;
   assign push_drop_o = push_valid_i && !push_accept;
+
+  // Next state. The wait runs on through the read, so a read-modify-write that was aged at its
+  // read is aged again at its write.
+  always_comb begin
+    for (int unsigned slot = 0; slot < Depth; slot++) begin
+      valid_d[slot] = valid_q[slot] && !remove[slot];
+      state_d[slot] = state_q[slot];
+      wait_d[slot]  = wait_q[slot];
+      if (picked[slot] && !remove[slot]) state_d[slot] = StateReading;
+      else if (reading[slot]) state_d[slot] = StateWrite;
+      if (valid_q[slot] && wait_q[slot] != WaitBits'(MaxWait)) begin
+        wait_d[slot] = wait_q[slot] + 1'b1;
+      end
+      if (push_slot[slot]) begin
+        valid_d[slot] = 1'b1;
+        state_d[slot] = Rmw ? StateRead : StateWrite;
+        wait_d[slot]  = '0;
+      end
+    end
+  end
 
   always_comb begin
     count_o = '0;
@@ -305,9 +255,15 @@ module sq_pred_updq
 
   // Payload flops
   always_ff @(posedge clk_i) begin
-    bank_q <= bank_d;
-    row_q  <= row_d;
-    data_q <= data_d;
+    for (int unsigned slot = 0; slot < Depth; slot++) begin
+      if (push_slot[slot]) begin
+        bank_q[slot] <= push_bank_i;
+        row_q[slot]  <= push_row_i;
+        data_q[slot] <= push_data_i;
+      end else if (reading[slot]) begin
+        data_q[slot] <= rmw_wdata_i[bank_q[slot]];
+      end
+    end
   end
 
   // Assertions, each of one expression so that the proof reads them too
@@ -324,7 +280,7 @@ module sq_pred_updq
     end
   end
 
-  logic [Depth-1:0] valid_gaps;
+  logic [Depth-1:0] age_cycle;
   logic [Depth-1:0] wait_over;
   logic [Banks-1:0][Depth-1:0] bank_slots;
   logic [Banks-1:0] pick_bad;
@@ -336,12 +292,23 @@ module sq_pred_updq
   logic [Depth-1:0] wait_order_bad;
 
   always_comb begin
-    valid_gaps = '0;
     for (int unsigned slot = 0; slot < Depth; slot++) begin
-      if (slot > 0) valid_gaps[slot] = valid_q[slot] && !valid_q[(slot>0)?slot-1 : 0];
       wait_over[slot] = valid_q[slot] && wait_q[slot] > WaitBits'(MaxWait);
-      wait_order_bad[slot] = slot > 0 && valid_q[slot] &&
-          wait_q[slot] > wait_q[(slot>0)?slot-1 : 0];
+      wait_order_bad[slot] = 1'b0;
+      age_cycle[slot] = 1'b0;
+      for (int unsigned other = 0; other < Depth; other++) begin
+        if (valid_q[slot] && valid_q[other] && older[slot][other] &&
+            wait_q[slot] > wait_q[other]) begin
+          wait_order_bad[slot] = 1'b1;
+        end
+        // Transitive over live entries
+        for (int unsigned third = 0; third < Depth; third++) begin
+          if (valid_q[slot] && valid_q[other] && valid_q[third] && older[slot][other] &&
+              older[other][third] && !older[slot][third] && slot != third) begin
+            age_cycle[slot] = 1'b1;
+          end
+        end
+      end
     end
     pick_order_bad = (picked & older_same_row) != '0;
     for (int unsigned bank = 0; bank < Banks; bank++) begin
@@ -366,9 +333,9 @@ module sq_pred_updq
     end
   end
 
-  a_packed_from_zero :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_gaps == '0)
-  else $error("update queue holes between entries: %b", valid_q);
+  a_age_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) age_cycle == '0)
+  else $error("update queue age matrix is not an order of its entries: %b", valid_q);
 
   a_count_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_o <= CountBits'(Depth))
