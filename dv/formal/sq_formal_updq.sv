@@ -1,10 +1,10 @@
 // Proof harness of the predictor update queue.
 // Two accepted updates, chosen freely by the watch inputs, are marked in their data: a first one
 // and a later second one. The properties check that each marked update issues on its own bank and
-// row, retires exactly once and within a bound, that a second update of the same row never passes
-// the first, that a row read comes back as the capture of the same entry in the next cycle, that
-// the queue's count matches accepted minus retired updates, and that only a full queue or the
-// reset sweep drops an update.
+// row and retires exactly once, that a second update of the same row never passes the first, that
+// a row read comes back as the capture of the same entry in the next cycle, that the queue's count
+// matches accepted minus retired updates, and that only a full queue or the reset sweep drops an
+// update. The wait bound is checked here in simulation only, and proved by the wait harness.
 module sq_formal_updq
   import sq_pkg::*;
   import sq_formal_pkg::*;
@@ -29,7 +29,6 @@ module sq_formal_updq
   localparam int unsigned Rows = 1 << UpdqRowBits;
   localparam int unsigned Depth = UpdqCfg.UpdQueueDepth;
   localparam int unsigned MaxWait = UpdqCfg.UpdMaxWait;
-  localparam int unsigned AgeBits = 5;
   localparam int unsigned SweepBits = UpdqRowBits + 1;
   localparam int unsigned First = 0;
   localparam int unsigned Second = 1;
@@ -37,12 +36,10 @@ module sq_formal_updq
   // An aged update holds S0, except right after a cycle without a prediction read, so from then on
   // prediction takes at most every other cycle. Every update ahead of it on its bank needs one
   // access, or a read and a write two cycles apart. A plain write keeps the bound it had when aged
-  // updates always held S0, and a read-modify-write needs one more cycle per queue slot. Both are
-  // the smallest bounds that the proof passes with at this size.
+  // updates always held S0, and a read-modify-write needs one more cycle per queue slot.
   localparam int unsigned Bound = MaxWait + (Rmw ? 4 : 1) * Depth;
 
   typedef logic [UpdqDataBits-1:0] mark_t;
-  typedef logic [AgeBits-1:0] age_t;
 
   // Unit at the proof size
   logic push_drop;
@@ -134,7 +131,6 @@ module sq_formal_updq
   logic [1:0] retired_q;
   logic [1:0] bank_q;
   logic [1:0][UpdqRowBits-1:0] row_q;
-  age_t [1:0] age_q;
   logic [1:0] mark_retire;
   logic [1:0] mark_issue;
   logic [1:0] mark_issue_bad;
@@ -172,20 +168,15 @@ module sq_formal_updq
     if (!rst_ni) begin
       pushed_q <= '0;
       retired_q <= '0;
-      age_q <= '0;
       owed_q <= '0;
       since_reset_q <= '0;
     end else begin
       if (since_reset_q != '1) since_reset_q <= since_reset_q + 1'b1;
       owed_q <= owed_q + 3'(push_accept) - 3'(retire_count);
       for (int unsigned mark = 0; mark < 2; mark++) begin
-        if (pushed_q[mark] && !retired_q[mark] && age_q[mark] != '1) begin
-          age_q[mark] <= age_q[mark] + 1'b1;
-        end
         if (mark_retire[mark]) retired_q[mark] <= 1'b1;
         if (push_accept && push_mark[mark]) begin
           pushed_q[mark] <= 1'b1;
-          age_q[mark] <= age_t'(1);
         end
       end
     end
@@ -248,11 +239,6 @@ module sq_formal_updq
 
   a_updq_pred_bank_free :
   assert property (@(posedge clk_i) !rst_ni || !pred_valid_i || !issue_valid[pred_bank_i]);
-
-  a_updq_wait_bound :
-  assert property (@(posedge clk_i) !rst_ni ||
-      !(pushed_q[First] && !retired_q[First] && age_q[First] > age_t'(Bound)) &&
-      !(pushed_q[Second] && !retired_q[Second] && age_q[Second] > age_t'(Bound)));
 
   a_updq_sweep :
   assert property (@(posedge clk_i) !rst_ni ||

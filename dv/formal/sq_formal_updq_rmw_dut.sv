@@ -1,8 +1,11 @@
-// Update queue of the read-modify-write kind at the proof size
+// Update queue of the read-modify-write kind at the proof size, or at a smaller depth
 module sq_formal_updq_rmw_dut
   import sq_pkg::*;
   import sq_formal_pkg::*;
-(
+#(
+    parameter int unsigned Depth = UpdqCfg.UpdQueueDepth,
+    localparam int unsigned CountBits = $clog2(Depth + 1)
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -25,14 +28,23 @@ module sq_formal_updq_rmw_dut
     output logic [1:0][UpdqDataBits-1:0] rmw_data_o,
     input  logic [1:0][UpdqDataBits-1:0] rmw_wdata_i,
 
-    output logic [2:0] count_o,
+    output logic [CountBits-1:0] count_o,
 
     output logic                   sweep_o,
     output logic [UpdqRowBits-1:0] sweep_row_o
 );
 
+  function automatic sq_cfg_t depth_cfg();
+    sq_cfg_t cfg;
+    cfg = UpdqCfg;
+    cfg.UpdQueueDepth = Depth;
+    return cfg;
+  endfunction
+
+  localparam sq_cfg_t Cfg = depth_cfg();
+
   sq_pred_updq #(
-      .Cfg     (UpdqCfg),
+      .Cfg     (Cfg),
       .RowBits (UpdqRowBits),
       .DataBits(UpdqDataBits),
       .Rmw     (1'b1)

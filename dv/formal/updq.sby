@@ -3,6 +3,10 @@ prove_rmw rmw prove
 prove_plain plain prove
 cover_rmw rmw cover
 cover_plain plain cover
+wait_rmw rmw_wait prove
+wait_plain plain_wait prove
+wait_cover_rmw rmw_wait cover
+wait_cover_plain plain_wait cover
 
 [options]
 prove: mode prove
@@ -18,7 +22,12 @@ rmw: read_slang -D FORMAL --top sq_formal_updq_rmw_dut sq_pkg.sv sq_formal_pkg.s
 plain: read_slang -D FORMAL --top sq_formal_updq_plain_dut sq_pkg.sv sq_formal_pkg.sv sq_pred_updq.sv sq_formal_updq_plain_dut.sv
 rmw: read_slang -D FORMAL --top sq_formal_updq -G Rmw=1 sq_pkg.sv sq_formal_pkg.sv sq_formal_updq.sv
 plain: read_slang -D FORMAL --top sq_formal_updq -G Rmw=0 sq_pkg.sv sq_formal_pkg.sv sq_formal_updq.sv
-prep -top sq_formal_updq
+rmw: prep -top sq_formal_updq
+plain: prep -top sq_formal_updq
+rmw_wait: read_slang -D FORMAL --top sq_formal_updq_wait -G Rmw=1 -G Depth=3 sq_pkg.sv sq_formal_pkg.sv sq_pred_updq.sv sq_formal_updq_rmw_dut.sv sq_formal_updq_plain_dut.sv sq_formal_updq_wait.sv
+plain_wait: read_slang -D FORMAL --top sq_formal_updq_wait -G Rmw=0 -G Depth=3 sq_pkg.sv sq_formal_pkg.sv sq_pred_updq.sv sq_formal_updq_rmw_dut.sv sq_formal_updq_plain_dut.sv sq_formal_updq_wait.sv
+rmw_wait: prep -top sq_formal_updq_wait
+plain_wait: prep -top sq_formal_updq_wait
 
 [files]
 rtl/sq_pkg.sv
@@ -27,3 +36,4 @@ sq_formal_pkg.sv
 sq_formal_updq_rmw_dut.sv
 sq_formal_updq_plain_dut.sv
 sq_formal_updq.sv
+sq_formal_updq_wait.sv
