@@ -93,6 +93,7 @@ module sq_pred_updq
   logic [Depth-1:0] picked;
   logic [Depth-1:0] remove;
   logic [Depth-1:0] open_slots;
+  logic [Depth-1:0] fill_slot;
   logic [Depth-1:0] push_slot;
   logic push_accept;
 
@@ -210,7 +211,8 @@ module sq_pred_updq
   // Push into the lowest free slot, or into a slot that retires in this cycle
   assign open_slots  = ~valid_q | remove;
   assign push_accept = push_valid_i && !sweep_q && open_slots != '0;
-  assign push_slot   = push_accept ? open_slots & ~(open_slots - 1'b1) : '0;
+  assign fill_slot   = open_slots & ~(open_slots - 1'b1);
+  assign push_slot   = push_accept ? fill_slot : '0;
   assign push_drop_o = push_valid_i && !push_accept;
 
   // Next state. The wait runs on through the read, so a read-modify-write that was aged at its
@@ -253,10 +255,12 @@ module sq_pred_updq
     end
   end
 
-  // Payload flops
+  // Payload flops. The lowest open slot takes the incoming payload even without an accepted push.
+  // That slot holds no entry in the next cycle unless the push is accepted, and the payload
+  // enables then do not wait for the push's valid or the sweep.
   always_ff @(posedge clk_i) begin
     for (int unsigned slot = 0; slot < Depth; slot++) begin
-      if (push_slot[slot]) begin
+      if (fill_slot[slot]) begin
         bank_q[slot] <= push_bank_i;
         row_q[slot]  <= push_row_i;
         data_q[slot] <= push_data_i;
