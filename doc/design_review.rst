@@ -567,9 +567,13 @@ each with the test that failed before the fix.
      - The prediction's bank, hashed from the late restored history, gated the update queue's
        pick, removal and collapse in the same cycle, which was the latest path of ``sq_tage``.
      - low
-     - Each bank's oldest ready update is picked from flops, and the queue's next state is built
-       for every bank that prediction may read and chosen by the prediction's bank at the end.
-     - update-queue unit tests and proofs (``make formal``)
+     - Each bank's oldest ready update is picked from flops. Entries stay in their slots, ordered
+       by an age matrix, so the prediction's bank only gates one pick bit per slot and there is
+       one next state. ``sq_tage`` alone went from 11,562 to 10,372 µm² and from 153 to 334 ps of
+       estimated slack.
+     - update-queue unit and model tests; proofs and benches (``make formal``), with the wait
+       bound proved at three entries; synthesis of ``sq_tage`` alone by the command and
+       constraints of ``make synth`` with ``sq_tage`` as top
    * - R41
      - In the first layouts the port delays counted from the ideal clock, while every register
        behind the ports sat on the clock tree, so every input register missed hold by the tree's

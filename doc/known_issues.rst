@@ -172,15 +172,17 @@ Weaknesses
 - The enable rows (``ras_off``, ``ind_off``) require that at least 70 % of the returns or indirect
   jumps whose target changed mispredict, not every one, because the BTB learns a target only at
   commit and some returns still find the target they need.
-- The update queue builds its next state once for every bank that prediction may read and once
-  for no read, and the prediction's bank picks one at the end (design review R40). This costs
-  area. Synthesized alone at 2,500 ps, ``sq_tage`` takes 11,571 µm² in 27,103 cells and meets the
-  synthesis estimate with 170 ps to spare. A queue whose entries stay in their slots, ordered by
-  an age matrix, brought it to 10,359 µm² in 16,637 cells with 250 ps to spare, and passed the
-  queue's unit and model tests. Its proof of the wait bound (``a_updq_wait_bound``) closed only
-  with the queue's own assertions proved alongside and the bound split per marked update, after
-  24 minutes of PDR on a loaded machine. That is over the ten minutes that ``run.sh`` gives a
-  proof, against under three minutes for the queue as it is, so that queue was not taken.
+- The update queue keeps every entry in its slot and orders the slots by an age matrix (design
+  review R40). With it, ``sq_tage`` synthesized alone at 2,500 ps (the command and constraints of
+  ``make synth`` with ``sq_tage`` as top) went from 11,562.4 µm² in 26,976 cells (1,417 flops) to
+  10,371.9 µm² in 16,795 cells (1,453 flops). The synthesis estimate's setup slack went from 153
+  to 334 ps, and the static timing of the netlist with ideal clock and wires from 369.8 to
+  621.7 ps, with a worst path that no longer ends in the queue. The queue's wait bound
+  (``a_updq_wait_bound``) is proved with three entries, not four, because at four PDR did not
+  decide it within the ten minutes that ``run.sh`` gives a proof. At three it takes one to three
+  minutes. The queue's other proofs run at four entries. At four the bound is checked only in
+  simulation, by its concurrent form in the benches of ``make formal`` and by the looser latency
+  check of the queue's unit tests.
 - The synthesis estimate of setup slack is +5 ps in the large build and +36 ps in the small one
   (``make synth``), against +162.6 and +94.9 ps in the static timing of the same netlists. The
   estimate's worst path in both builds is the BTB-to-loop-predictor path that misses in the large

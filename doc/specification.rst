@@ -603,11 +603,13 @@ The rest enter a small queue per array. A queued update is a read-modify-write o
 plain write where the row holds one entry and the update has all of it. The BTB's updates are
 read-modify-writes of their set (below). An update issues in a cycle in which prediction does
 not read its bank. Updates to different rows issue out of order and updates to one row stay in
-order. A queue issues to every bank that the prediction read of the cycle does
-not use, one entry per bank. An update's wait counts from its entry into the queue and goes on
-through its read. An update that has waited eight cycles holds S0 for one cycle: no block moves
-from S0 and no prediction read is made, so every aged entry takes its bank and no prediction ever
-sees a partial read. A read-modify-write that is aged at its read is still aged at its write, so
+order. A queue issues to every bank that the prediction read of the cycle does not use, one entry
+per bank, and a bank takes the oldest of its entries that may issue. An entry stays in its queue
+slot until it retires, and the queue keeps the order of its slots in an age matrix, so a
+prediction read changes only which entries leave. An update's wait counts from its entry into the
+queue and goes on through its read. An update that has waited eight cycles holds S0 for one
+cycle: no block moves from S0 and no prediction read is made, so every aged entry takes its bank
+and no prediction ever sees a partial read. A read-modify-write that is aged at its read is still aged at its write, so
 it holds S0 for both.
 
 A redirect target never waits for an update, because the redirect budgets have no cycle to spare.
@@ -620,8 +622,9 @@ target, issues one cycle later, and the target enters S0 and F0 in cycle 1 as th
 requires.
 
 An update that meets a full queue is dropped and counted in UPDATE_DROP in the next cycle, once
-however many arrays drop it. The bimodal arrays and the BTB have one queue each, and so does every
-TAGE table and every corrector table. The corrector's queues hold two updates, the others four. The three indirect tables have one queue each and share a store of four pending
+however many arrays drop it. A queue is full when every entry stays, so an update that arrives
+while an entry retires takes that entry's slot. The bimodal arrays and the BTB have one queue
+each, and so does every TAGE table and every corrector table. The corrector's queues hold two updates, the others four. The three indirect tables have one queue each and share a store of four pending
 targets, and an update that finds the store full is dropped like one that meets a full queue.
 
 The bimodal queue has two holding registers in front of it. An update that meets the full queue
