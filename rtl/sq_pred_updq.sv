@@ -1,12 +1,12 @@
 // Commit-update queue of one banked predictor array.
 // An entry stays in the slot that it was pushed into until it retires, and an age matrix orders
 // the slots. Every bank that the prediction does not read takes its oldest ready entry, so updates
-// to different banks retire in parallel. An entry that has waited UpdMaxWait cycles raises aged_o, and the owner holds S0 so
-// that the entry finds its bank free, except in the cycle after a redirect, where the aged entry
-// yields its bank to the prediction and waits one more cycle. With Rmw set an entry reads its row,
-// takes the modified row from the array in the next cycle and writes it later. After reset the
-// queue walks every row once for the clearing sweep of the array, and drops the updates that
-// arrive meanwhile.
+// to different banks retire in parallel. An entry that has waited UpdMaxWait cycles raises aged_o,
+// and the owner holds S0 so that the entry finds its bank free, except in the cycle after a
+// redirect, where the aged entry yields its bank to the prediction and waits one more cycle. With
+// Rmw set an entry reads its row, takes the modified row from the array in the next cycle and
+// writes it later. After reset the queue walks every row once for the clearing sweep of the array,
+// and drops the updates that arrive meanwhile.
 module sq_pred_updq
   import sq_pkg::*;
 #(
@@ -98,8 +98,9 @@ module sq_pred_updq
   logic push_accept;
 
   // Age matrix. One flop per pair of slots says whether the lower slot holds the older entry, and
-  // older[slot][other] reads it for both orders. Bits of a free slot are left stale, because the
-  // push into a slot rewrites all of its pairs and every reader masks with valid_q.
+  // older[slot][other] is set when the entry in other is older than the one in slot. The pairs of a
+  // free slot are left stale, because a push rewrites every pair of its slot and every reader masks
+  // with valid_q.
   logic [Depth-1:0][Depth-1:0] older;
 
   for (genvar first = 0; first < Depth; first++) begin : g_age
