@@ -177,7 +177,10 @@ Weaknesses
   ``make synth`` with ``sq_tage`` as top) went from 11,562.4 µm² in 26,976 cells (1,417 flops) to
   10,371.9 µm² in 16,795 cells (1,453 flops). The synthesis estimate's setup slack went from 153
   to 334 ps, and the static timing of the netlist with ideal clock and wires from 369.8 to
-  621.7 ps, with a worst path that no longer ends in the queue. The queue's wait bound
+  621.7 ps, with a worst path that no longer ends in the queue. In the large build ``make synth``
+  gives 40,970.6 µm² of standard cells in place of 43,865.7 µm² (``u_bpu.u_tage`` 1,972.6 in
+  place of 4,002.6 µm²), with 33,608 flop bits in place of 33,537 and the same estimated slack of
+  5 ps. The small build was not synthesized again. The queue's wait bound
   (``a_updq_wait_bound``) is proved with three entries, not four, because at four PDR did not
   decide it within the ten minutes that ``run.sh`` gives a proof. At three it takes one to three
   minutes. The queue's other proofs run at four entries. At four the bound is checked only in
