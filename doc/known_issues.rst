@@ -179,8 +179,9 @@ Weaknesses
   to 334 ps, and the static timing of the netlist with ideal clock and wires from 369.8 to
   621.7 ps, with a worst path that no longer ends in the queue. In the large build ``make synth``
   gives 40,970.6 µm² of standard cells in place of 43,865.7 µm² (``u_bpu.u_tage`` 1,972.6 in
-  place of 4,002.6 µm²), with 33,608 flop bits in place of 33,537 and the same estimated slack of
-  5 ps. The small build was not synthesized again. The queue's wait bound
+  place of 4,002.6 µm²), with 33,608 flop bits in place of 33,537. The estimated slack stays at
+  5 ps, and the static timing gives 154.8 ps in place of 162.6 ps on a path from the register
+  port to the counters, outside the predictors. The small build was not synthesized again. The queue's wait bound
   (``a_updq_wait_bound``) is proved with three entries, not four, because at four PDR did not
   decide it within the ten minutes that ``run.sh`` gives a proof. At three it takes one to three
   minutes. The queue's other proofs run at four entries. At four the bound is checked only in
