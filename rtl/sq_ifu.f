@@ -2,6 +2,7 @@ sq_pkg.sv
 sq_sram_macro.sv
 sq_sram_sp.sv
 sq_pred_updq.sv
+sq_pred_array.sv
 sq_btb.sv
 sq_bim.sv
 sq_tage_table.sv

@@ -92,7 +92,6 @@ module sq_tage_table
 
   // Reset sweep, walked by the update queue
   logic sweep;
-  logic [RowBits-1:0] sweep_row;
 
   assign sweep_o = sweep;
 
@@ -152,7 +151,7 @@ module sq_tage_table
     end
   end
 
-  // Update queue
+  // Update queue and banks
   logic push_valid;
   logic [BankBits-1:0] push_bank;
   logic [RowBits-1:0] push_row;
@@ -165,6 +164,8 @@ module sq_tage_table
   logic [Banks-1:0] rmw_valid;
   logic [Banks-1:0][DataBits-1:0] rmw_data;
   logic [Banks-1:0][DataBits-1:0] rmw_wdata;
+  tage_row_t [Banks-1:0] rdata;
+  logic [Banks-1:0] bank_pred_read;
 
   logic [IndexBits-1:0] push_index;
 
@@ -188,60 +189,37 @@ module sq_tage_table
 
   assign upd_drop_o = upd_drop_q;
 
-  sq_pred_updq #(
-      .Cfg     (Cfg),
-      .RowBits (RowBits),
-      .DataBits(DataBits),
-      .Rmw     (1'b1)
-  ) u_updq (
+  sq_pred_array #(
+      .Cfg  (Cfg),
+      .row_t(tage_row_t),
+      .Rows (Rows),
+      .Rmw  (1'b1)
+  ) u_array (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .pred_valid_i (pred_read),
+      .pred_bank_i  (pred_bank),
+      .pred_row_i   (pred_row),
+      .pred_read_o  (bank_pred_read),
+      .rdata_o      (rdata),
       .push_valid_i (push_valid),
       .push_bank_i  (push_bank),
       .push_row_i   (push_row),
-      .push_data_i  (push_data),
+      .push_entry_i (push_data),
       .push_drop_o  (push_drop),
-      .pred_valid_i (pred_read),
-      .pred_bank_i  (pred_bank),
-      .aged_o       (aged_o),
       .issue_valid_o(issue_valid),
       .issue_write_o(issue_write),
       .issue_row_o  (issue_row),
-      .issue_data_o (issue_data),
+      .issue_entry_o(issue_data),
+      .write_row_i  (issue_data),
+      .write_lanes_i('1),
       .rmw_valid_o  (rmw_valid),
-      .rmw_data_o   (rmw_data),
-      .rmw_wdata_i  (rmw_wdata),
+      .rmw_entry_o  (rmw_data),
+      .rmw_entry_i  (rmw_wdata),
       .count_o      (queue_count),
-      .sweep_o      (sweep),
-      .sweep_row_o  (sweep_row)
+      .aged_o       (aged_o),
+      .sweep_o      (sweep)
   );
-
-  // Banks
-  tage_row_t [Banks-1:0] rdata;
-  logic [Banks-1:0] bank_pred_read;
-
-  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
-    logic [RowBits-1:0] addr;
-    logic access;
-    logic write;
-
-    assign bank_pred_read[bank] = pred_read && pred_bank == BankBits'(bank);
-    assign access = sweep || issue_valid[bank] || bank_pred_read[bank];
-    assign write = sweep || (issue_valid[bank] && issue_write[bank]);
-    assign addr = sweep ? sweep_row : (issue_valid[bank] ? issue_row[bank] : pred_row);
-
-    sq_sram_sp #(
-        .Depth(Rows),
-        .Width(DataBits)
-    ) u_ram (
-        .clk_i  (clk_i),
-        .req_i  (access),
-        .we_i   (write),
-        .addr_i (addr),
-        .wdata_i(sweep ? '0 : issue_data[bank]),
-        .rdata_o(rdata[bank])
-    );
-  end
 
   // Row change on the row read in the previous cycle. A trained slot whose tag no longer matches
   // is left alone. An allocation takes the slot unless the read finds its useful bit set, and one
@@ -329,16 +307,10 @@ module sq_tage_table
     end
   end
 
+  logic unused_queue;
+  assign unused_queue = ^{issue_valid, issue_write, issue_row, rmw_valid};
+
   // Assertions
-  a_one_access_per_bank :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (bank_pred_read & issue_valid) == '0)
-  else $error("TAGE table %0d bank read by prediction and update in one cycle", Table);
-
-  a_sweep_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sweep |-> bank_pred_read == '0 && issue_valid == '0)
-  else $error("TAGE table %0d access during the reset sweep", Table);
-
   a_age_never_drops :
   assert property (@(posedge clk_i) disable iff (!rst_ni) age_push |-> !push_drop)
   else $error("TAGE table %0d aging push dropped", Table);
@@ -353,14 +325,6 @@ module sq_tage_table
       upd_valid_i |-> (upd_set_useful_i & ~upd_train_i) == '0 &&
       (upd_set_useful_i & upd_clear_useful_i) == '0 && (upd_alloc_i & upd_train_i) == '0)
   else $error("TAGE table %0d change with conflicting slot actions", Table);
-
-  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank_checks
-    a_rmw_data_known :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) rmw_valid[bank] |-> !$isunknown(
-        rdata[bank]
-    ))
-    else $error("TAGE table %0d bank %0d row read returned unknown data", Table, bank);
-  end
 
   a_resp_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) resp_valid |-> !$isunknown(resp_row))

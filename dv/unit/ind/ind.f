@@ -18,6 +18,7 @@
 ../../../rtl/sq_sram_macro.sv
 ../../../rtl/sq_sram_sp.sv
 ../../../rtl/sq_pred_updq.sv
+../../../rtl/sq_pred_array.sv
 ../../../rtl/sq_ind_table.sv
 ../../../rtl/sq_ind.sv
 tb_ind.sv

@@ -18,3 +18,4 @@
 ../../../rtl/sq_sram_macro.sv
 ../../../rtl/sq_sram_sp.sv
 ../../../rtl/sq_pred_updq.sv
+../../../rtl/sq_pred_array.sv

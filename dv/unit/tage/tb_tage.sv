@@ -83,10 +83,10 @@ module tb_tage;
 
   for (genvar tbl = 0; tbl < Tables; tbl++) begin : g_probe_table
     for (genvar bank = 0; bank < Banks; bank++) begin : g_probe_bank
-      assign ram_req[tbl][bank] = dut.g_table[tbl].u_table.g_bank[bank].u_ram.req_i;
-      assign ram_we[tbl][bank] = dut.g_table[tbl].u_table.g_bank[bank].u_ram.we_i;
-      assign ram_addr[tbl][bank] = dut.g_table[tbl].u_table.g_bank[bank].u_ram.addr_i;
-      assign ram_wdata[tbl][bank] = dut.g_table[tbl].u_table.g_bank[bank].u_ram.wdata_i;
+      assign ram_req[tbl][bank] = dut.g_table[tbl].u_table.u_array.g_bank[bank].g_lane[0].u_ram.req_i;
+      assign ram_we[tbl][bank] = dut.g_table[tbl].u_table.u_array.g_bank[bank].g_lane[0].u_ram.we_i;
+      assign ram_addr[tbl][bank] = dut.g_table[tbl].u_table.u_array.g_bank[bank].g_lane[0].u_ram.addr_i;
+      assign ram_wdata[tbl][bank] = dut.g_table[tbl].u_table.u_array.g_bank[bank].g_lane[0].u_ram.wdata_i;
       assign bank_update[tbl][bank] = dut.g_table[tbl].u_table.issue_valid[bank];
     end
     assign queue_count[tbl] = dut.g_table[tbl].u_table.queue_count;
