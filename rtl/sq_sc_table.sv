@@ -50,9 +50,8 @@ module sq_sc_table
   localparam sc_ctr_t CtrMax = {1'b0, {(ScCtrBits - 1) {1'b1}}};
   localparam sc_ctr_t CtrMin = {1'b1, {(ScCtrBits - 1) {1'b0}}};
 
-  // Update queue
+  // Update queue and banks
   logic sweep;
-  logic [RowBits-1:0] sweep_row;
   logic pred_read;
   sc_change_t upd_change;
   logic push_drop;
@@ -64,6 +63,8 @@ module sq_sc_table
   logic [Banks-1:0][DataBits-1:0] rmw_data;
   logic [Banks-1:0][DataBits-1:0] rmw_wdata;
   logic [$clog2(Cfg.UpdQueueDepth+1)-1:0] queue_count;
+  sc_row_t [Banks-1:0] rdata;
+  logic [Banks-1:0] bank_pred_read;
 
   assign pred_read = req_valid_i && !sweep;
   assign sweep_o = sweep;
@@ -75,60 +76,37 @@ module sq_sc_table
     upd_change.taken  = upd_taken_i;
   end
 
-  sq_pred_updq #(
-      .Cfg     (Cfg),
-      .RowBits (RowBits),
-      .DataBits(DataBits),
-      .Rmw     (1'b1)
-  ) u_updq (
+  sq_pred_array #(
+      .Cfg  (Cfg),
+      .row_t(sc_row_t),
+      .Rows (Rows),
+      .Rmw  (1'b1)
+  ) u_array (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .pred_valid_i (pred_read),
+      .pred_bank_i  (req_bank_i),
+      .pred_row_i   (req_row_i),
+      .pred_read_o  (bank_pred_read),
+      .rdata_o      (rdata),
       .push_valid_i (upd_valid_i),
       .push_bank_i  (upd_bank_i),
       .push_row_i   (upd_row_i),
-      .push_data_i  (DataBits'(upd_change)),
+      .push_entry_i (DataBits'(upd_change)),
       .push_drop_o  (push_drop),
-      .pred_valid_i (pred_read),
-      .pred_bank_i  (req_bank_i),
-      .aged_o       (aged_o),
       .issue_valid_o(issue_valid),
       .issue_write_o(issue_write),
       .issue_row_o  (issue_row),
-      .issue_data_o (issue_data),
+      .issue_entry_o(issue_data),
+      .write_row_i  (issue_data),
+      .write_lanes_i('1),
       .rmw_valid_o  (rmw_valid),
-      .rmw_data_o   (rmw_data),
-      .rmw_wdata_i  (rmw_wdata),
+      .rmw_entry_o  (rmw_data),
+      .rmw_entry_i  (rmw_wdata),
       .count_o      (queue_count),
-      .sweep_o      (sweep),
-      .sweep_row_o  (sweep_row)
+      .aged_o       (aged_o),
+      .sweep_o      (sweep)
   );
-
-  // Banks
-  sc_row_t [Banks-1:0] rdata;
-  logic [Banks-1:0] bank_pred_read;
-
-  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
-    logic [RowBits-1:0] addr;
-    logic access;
-    logic write;
-
-    assign bank_pred_read[bank] = pred_read && req_bank_i == BankBits'(bank);
-    assign access = sweep || issue_valid[bank] || bank_pred_read[bank];
-    assign write = sweep || (issue_valid[bank] && issue_write[bank]);
-    assign addr = sweep ? sweep_row : (issue_valid[bank] ? issue_row[bank] : req_row_i);
-
-    sq_sram_sp #(
-        .Depth(Rows),
-        .Width(DataBits)
-    ) u_ram (
-        .clk_i  (clk_i),
-        .req_i  (access),
-        .we_i   (write),
-        .addr_i (addr),
-        .wdata_i(sweep ? '0 : issue_data[bank]),
-        .rdata_o(rdata[bank])
-    );
-  end
 
   // Counter change on the row read in the previous cycle, with the other counters written back
   // as read
@@ -178,19 +156,10 @@ module sq_sc_table
   assign resp_valid_o = resp_read_q != '0;
   assign resp_ctr_o   = resp_row;
 
-  logic unused_count;
-  assign unused_count = ^queue_count;
+  logic unused_queue;
+  assign unused_queue = ^{issue_valid, issue_write, issue_row, queue_count};
 
   // Assertions
-  a_one_access_per_bank :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (bank_pred_read & issue_valid) == '0)
-  else $error("corrector table bank read by prediction and update in one cycle");
-
-  a_sweep_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sweep |-> bank_pred_read == '0 && issue_valid == '0)
-  else $error("corrector table access during the reset sweep");
-
   a_change_has_work :
   assert property (@(posedge clk_i) disable iff (!rst_ni) upd_valid_i |-> upd_train_i != '0)
   else $error("corrector table change without a trained slot");
@@ -206,9 +175,9 @@ module sq_sc_table
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank_checks
     a_rmw_data_known :
     assert property (@(posedge clk_i) disable iff (!rst_ni) rmw_valid[bank] |-> !$isunknown(
-        {rmw_data[bank], rdata[bank]}
+        rmw_data[bank]
     ))
-    else $error("corrector table bank %0d row read returned unknown data", bank);
+    else $error("corrector table bank %0d read-modify-write with unknown change", bank);
   end
 
   a_resp_known :
