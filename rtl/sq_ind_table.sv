@@ -65,21 +65,31 @@ module sq_ind_table
     logic [SlotBits-1:0] slot;
   } entry_write_t;
 
-  localparam int unsigned TagWordBits = $bits(tag_word_t);
-  localparam int unsigned DataBits = $bits(entry_write_t);
+  // Row of one bank, the tag word in one SRAM and the target in another
+  typedef struct packed {
+    logic [TargetBits-1:0] target;
+    tag_word_t word;
+  } ind_row_t;
 
-  // Update queue
+  localparam int unsigned TagWordBits = $bits(tag_word_t);
+  localparam int unsigned LaneBits[2] = '{TagWordBits, TargetBits};
+
+  // Update queue and banks
   logic [BankBits-1:0] pred_bank;
   entry_write_t push_write;
+  logic [Banks-1:0] bank_pred_read;
+  ind_row_t [Banks-1:0] rdata;
   logic [Banks-1:0] issue_valid;
   logic [Banks-1:0] issue_write;
   logic [Banks-1:0][RowBits-1:0] issue_row;
-  logic [Banks-1:0][DataBits-1:0] issue_data;
+  entry_write_t [Banks-1:0] issue_data;
+  ind_row_t [Banks-1:0] write_row;
+  logic [Banks-1:0][1:0] write_lanes;
   logic [Banks-1:0] rmw_valid;
-  logic [Banks-1:0][DataBits-1:0] rmw_data;
+  entry_write_t [Banks-1:0] rmw_data;
   logic [$clog2(Cfg.UpdQueueDepth+1)-1:0] queue_count;
   logic sweep;
-  logic [RowBits-1:0] sweep_row;
+  logic [Banks-1:0][Slots-1:0] bank_slot_done;
 
   assign pred_bank = req_index_i[BankBits-1:0];
 
@@ -88,89 +98,55 @@ module sq_ind_table
   assign push_write.ctr = push_ctr_i;
   assign push_write.slot = push_slot_i;
 
-  sq_pred_updq #(
+  // Written row: the target comes from the shared store, and a write that keeps the target leaves
+  // its SRAM idle
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_write
+    assign write_row[bank].word.valid = 1'b1;
+    assign write_row[bank].word.tag = issue_data[bank].tag;
+    assign write_row[bank].word.ctr = issue_data[bank].ctr;
+    assign write_row[bank].target = slot_target_i[issue_data[bank].slot];
+    assign write_lanes[bank] = {issue_data[bank].target_write, 1'b1};
+
+    assign bank_slot_done[bank] = (!sweep && issue_valid[bank] && issue_data[bank].target_write) ?
+        Slots'(1) << issue_data[bank].slot : '0;
+  end
+
+  sq_pred_array #(
       .Cfg     (Cfg),
-      .RowBits (RowBits),
-      .DataBits(DataBits),
-      .Rmw     (1'b0)
-  ) u_updq (
+      .row_t   (ind_row_t),
+      .entry_t (entry_write_t),
+      .Rows    (Rows),
+      .Rmw     (1'b0),
+      .Lanes   (2),
+      .LaneBits(LaneBits)
+  ) u_array (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .pred_valid_i (req_valid_i),
+      .pred_bank_i  (pred_bank),
+      .pred_row_i   (req_index_i[IndexBits-1:BankBits]),
+      .pred_read_o  (bank_pred_read),
+      .rdata_o      (rdata),
       .push_valid_i (push_valid_i),
       .push_bank_i  (push_index_i[BankBits-1:0]),
       .push_row_i   (push_index_i[IndexBits-1:BankBits]),
-      .push_data_i  (DataBits'(push_write)),
+      .push_entry_i (push_write),
       .push_drop_o  (push_drop_o),
-      .pred_valid_i (req_valid_i),
-      .pred_bank_i  (pred_bank),
-      .aged_o       (aged_o),
       .issue_valid_o(issue_valid),
       .issue_write_o(issue_write),
       .issue_row_o  (issue_row),
-      .issue_data_o (issue_data),
+      .issue_entry_o(issue_data),
+      .write_row_i  (write_row),
+      .write_lanes_i(write_lanes),
       .rmw_valid_o  (rmw_valid),
-      .rmw_data_o   (rmw_data),
-      .rmw_wdata_i  ('0),
+      .rmw_entry_o  (rmw_data),
+      .rmw_entry_i  ('0),
       .count_o      (queue_count),
-      .sweep_o      (sweep),
-      .sweep_row_o  (sweep_row)
+      .aged_o       (aged_o),
+      .sweep_o      (sweep)
   );
 
   assign busy_o = sweep;
-
-  // Banks
-  logic [Banks-1:0] bank_pred_read;
-  tag_word_t [Banks-1:0] tag_rdata;
-  logic [Banks-1:0][TargetBits-1:0] target_rdata;
-  logic [Banks-1:0][Slots-1:0] bank_slot_done;
-
-  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
-    entry_write_t write;
-    tag_word_t tag_wdata;
-    logic [RowBits-1:0] addr;
-    logic tag_req;
-    logic target_req;
-    logic we;
-
-    assign write = entry_write_t'(issue_data[bank]);
-    assign bank_pred_read[bank] = req_valid_i && pred_bank == BankBits'(bank);
-    assign addr = sweep ? sweep_row : (issue_valid[bank] ? issue_row[bank] :
-        req_index_i[IndexBits-1:BankBits]);
-    assign we = sweep || issue_valid[bank];
-    assign tag_req = sweep || issue_valid[bank] || bank_pred_read[bank];
-    assign target_req = sweep || (issue_valid[bank] && write.target_write) || bank_pred_read[bank];
-
-    assign bank_slot_done[bank] = (!sweep && issue_valid[bank] && write.target_write) ?
-        Slots'(1) << write.slot : '0;
-
-    assign tag_wdata.valid = !sweep;
-    assign tag_wdata.tag = sweep ? '0 : write.tag;
-    assign tag_wdata.ctr = sweep ? '0 : write.ctr;
-
-    sq_sram_sp #(
-        .Depth(Rows),
-        .Width(TagWordBits)
-    ) u_tag (
-        .clk_i  (clk_i),
-        .req_i  (tag_req),
-        .we_i   (we),
-        .addr_i (addr),
-        .wdata_i(tag_wdata),
-        .rdata_o(tag_rdata[bank])
-    );
-
-    sq_sram_sp #(
-        .Depth(Rows),
-        .Width(TargetBits)
-    ) u_target (
-        .clk_i  (clk_i),
-        .req_i  (target_req),
-        .we_i   (we),
-        .addr_i (addr),
-        .wdata_i(sweep ? '0 : slot_target_i[write.slot]),
-        .rdata_o(target_rdata[bank])
-    );
-  end
 
   // Target slots released
   always_comb begin
@@ -201,37 +177,21 @@ module sq_ind_table
     end
   end
 
-  assign read_word = tag_rdata[bank_q];
+  assign read_word = rdata[bank_q].word;
   assign resp_read_o = read_q;
   assign resp_hit_o = read_q && read_word.valid && read_word.tag == tag_q;
   assign resp_free_o = read_q && (!read_word.valid || read_word.ctr == '0);
   assign resp_ctr_o = read_q ? read_word.ctr : '0;
-  assign resp_target_o = read_q ? target_rdata[bank_q] : '0;
+  assign resp_target_o = read_q ? rdata[bank_q].target : '0;
 
   logic unused_queue;
-  assign unused_queue = ^{issue_write, rmw_valid, rmw_data, queue_count};
+  assign unused_queue = ^{bank_pred_read, issue_row, rmw_data, queue_count};
 
   // Assertions
-  a_one_access_per_bank :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (bank_pred_read & issue_valid) == '0)
-  else $error("indirect bank read by prediction and update in one cycle");
-
-  a_sweep_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sweep |-> bank_pred_read == '0 && issue_valid == '0)
-  else $error("indirect table access during the reset sweep");
-
   a_plain_writes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (issue_valid & ~issue_write) == '0 && rmw_valid == '0)
   else $error("indirect queue issued a read");
-
-  a_drop_only_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      push_drop_o |-> sweep || queue_count == $bits(
-      queue_count
-  )'(Cfg.UpdQueueDepth))
-  else $error("indirect update dropped with room in the queue");
 
   a_read_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_q |-> !$isunknown(read_word))

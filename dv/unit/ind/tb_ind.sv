@@ -78,14 +78,14 @@ module tb_ind;
 
   for (genvar t = 0; t < Tables; t++) begin : g_probe_table
     for (genvar b = 0; b < Banks; b++) begin : g_probe_bank
-      assign tag_req[t][b] = dut.g_table[t].u_table.g_bank[b].u_tag.req_i;
-      assign tag_we[t][b] = dut.g_table[t].u_table.g_bank[b].u_tag.we_i;
-      assign tag_addr[t][b] = dut.g_table[t].u_table.g_bank[b].u_tag.addr_i;
-      assign tag_wdata[t][b] = dut.g_table[t].u_table.g_bank[b].u_tag.wdata_i;
-      assign target_req[t][b] = dut.g_table[t].u_table.g_bank[b].u_target.req_i;
-      assign target_we[t][b] = dut.g_table[t].u_table.g_bank[b].u_target.we_i;
-      assign target_addr[t][b] = dut.g_table[t].u_table.g_bank[b].u_target.addr_i;
-      assign target_wdata[t][b] = dut.g_table[t].u_table.g_bank[b].u_target.wdata_i;
+      assign tag_req[t][b] = dut.g_table[t].u_table.u_array.g_bank[b].g_lane[0].u_ram.req_i;
+      assign tag_we[t][b] = dut.g_table[t].u_table.u_array.g_bank[b].g_lane[0].u_ram.we_i;
+      assign tag_addr[t][b] = dut.g_table[t].u_table.u_array.g_bank[b].g_lane[0].u_ram.addr_i;
+      assign tag_wdata[t][b] = dut.g_table[t].u_table.u_array.g_bank[b].g_lane[0].u_ram.wdata_i;
+      assign target_req[t][b] = dut.g_table[t].u_table.u_array.g_bank[b].g_lane[1].u_ram.req_i;
+      assign target_we[t][b] = dut.g_table[t].u_table.u_array.g_bank[b].g_lane[1].u_ram.we_i;
+      assign target_addr[t][b] = dut.g_table[t].u_table.u_array.g_bank[b].g_lane[1].u_ram.addr_i;
+      assign target_wdata[t][b] = dut.g_table[t].u_table.u_array.g_bank[b].g_lane[1].u_ram.wdata_i;
     end
     assign bank_update[t] = dut.g_table[t].u_table.issue_valid;
     assign table_drop[t]  = dut.g_table[t].u_table.push_drop_o;
