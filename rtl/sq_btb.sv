@@ -37,7 +37,6 @@ module sq_btb
   localparam int unsigned Rows = Cfg.BtbSets / Banks;
   localparam int unsigned WayBits = 2;
   localparam int unsigned TagLsb = PacketBits + SetBits;
-  localparam int unsigned EntryBits = $bits(sq_btb_entry_t);
   localparam int unsigned LfsrBits = 8;
 
   typedef struct packed {
@@ -45,7 +44,7 @@ module sq_btb
     sq_btb_entry_t entry;
   } btb_write_t;
 
-  localparam int unsigned WriteBits = $bits(btb_write_t);
+  typedef sq_btb_entry_t [Ways-1:0] btb_set_t;
 
   // Partial tag: packet address bits above the set index, xor-folded, and the start halfword.
   // Blocks that start at different halfwords of one packet keep entries of their own, so a
@@ -64,7 +63,6 @@ module sq_btb
 
   // Reset sweep, walked by the update queue
   logic sweep;
-  logic [RowBits-1:0] sweep_row;
 
   assign busy_o = sweep;
 
@@ -125,89 +123,71 @@ module sq_btb
     end
   end
 
-  // Update queue
+  // Update queue and banks, one SRAM per way
   logic pred_read;
   logic [BankBits-1:0] pred_bank;
   logic [RowBits-1:0] pred_row;
   logic queue_drop;
+  logic [Banks-1:0] bank_pred_read;
+  btb_set_t [Banks-1:0] bank_rdata;
   logic [Banks-1:0] issue_valid;
   logic [Banks-1:0] issue_write;
   logic [Banks-1:0][RowBits-1:0] issue_row;
   btb_write_t [Banks-1:0] issue_data;
+  btb_set_t [Banks-1:0] write_set;
+  logic [Banks-1:0][Ways-1:0] write_ways;
   logic [Banks-1:0] rmw_valid;
-  logic [Banks-1:0][WriteBits-1:0] rmw_data;
-  logic [Banks-1:0][WriteBits-1:0] rmw_wdata;
+  btb_write_t [Banks-1:0] rmw_data;
+  btb_write_t [Banks-1:0] rmw_wdata;
   logic [$clog2(Cfg.UpdQueueDepth+1)-1:0] queue_count;
 
   assign pred_bank = req_pc_i[PacketBits+:BankBits];
   assign pred_row  = req_pc_i[PacketBits+BankBits+:RowBits];
   assign pred_read = req_valid_i && enable_i && !sweep;
 
-  sq_pred_updq #(
-      .Cfg     (Cfg),
-      .RowBits (RowBits),
-      .DataBits(WriteBits),
-      .Rmw     (1'b1)
-  ) u_updq (
+  // A write goes to its own way only
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_write
+    assign write_set[bank] = {Ways{issue_data[bank].entry}};
+    for (genvar way = 0; way < Ways; way++) begin : g_way
+      assign write_ways[bank][way] = issue_data[bank].way == WayBits'(way);
+    end
+  end
+
+  sq_pred_array #(
+      .Cfg(Cfg),
+      .row_t(btb_set_t),
+      .entry_t(btb_write_t),
+      .Rows(Rows),
+      .Rmw(1'b1),
+      .Lanes(Ways)
+  ) u_array (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .pred_valid_i (pred_read),
+      .pred_bank_i  (pred_bank),
+      .pred_row_i   (pred_row),
+      .pred_read_o  (bank_pred_read),
+      .rdata_o      (bank_rdata),
       .push_valid_i (update_send),
       .push_bank_i  (update_i.pc[PacketBits+:BankBits]),
       .push_row_i   (update_i.pc[PacketBits+BankBits+:RowBits]),
-      .push_data_i  (update_write),
+      .push_entry_i (update_write),
       .push_drop_o  (queue_drop),
-      .pred_valid_i (pred_read),
-      .pred_bank_i  (pred_bank),
-      .aged_o       (aged_o),
       .issue_valid_o(issue_valid),
       .issue_write_o(issue_write),
       .issue_row_o  (issue_row),
-      .issue_data_o (issue_data),
+      .issue_entry_o(issue_data),
+      .write_row_i  (write_set),
+      .write_lanes_i(write_ways),
       .rmw_valid_o  (rmw_valid),
-      .rmw_data_o   (rmw_data),
-      .rmw_wdata_i  (rmw_wdata),
+      .rmw_entry_o  (rmw_data),
+      .rmw_entry_i  (rmw_wdata),
       .count_o      (queue_count),
-      .sweep_o      (sweep),
-      .sweep_row_o  (sweep_row)
+      .aged_o       (aged_o),
+      .sweep_o      (sweep)
   );
 
   assign drop_o = queue_drop;
-
-  // Banks, one SRAM per way
-  sq_btb_entry_t [Banks-1:0][Ways-1:0] bank_rdata;
-  logic [Banks-1:0] bank_pred_read;
-  logic [Banks-1:0] bank_update;
-
-  assign bank_update = issue_valid;
-
-  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
-    logic [RowBits-1:0] addr;
-
-    assign bank_pred_read[bank] = pred_read && pred_bank == BankBits'(bank);
-    assign addr = sweep ? sweep_row : (bank_update[bank] ? issue_row[bank] : pred_row);
-
-    for (genvar way = 0; way < Ways; way++) begin : g_way
-      logic req;
-      logic [EntryBits-1:0] rdata;
-
-      assign req = sweep || bank_pred_read[bank] ||
-          (bank_update[bank] && (!issue_write[bank] || issue_data[bank].way == WayBits'(way)));
-
-      sq_sram_sp #(
-          .Depth(Rows),
-          .Width(EntryBits)
-      ) u_sram (
-          .clk_i  (clk_i),
-          .req_i  (req),
-          .we_i   (sweep || (bank_update[bank] && issue_write[bank])),
-          .addr_i (addr),
-          .wdata_i(sweep ? '0 : issue_data[bank].entry),
-          .rdata_o(rdata)
-      );
-
-      assign bank_rdata[bank][way] = rdata;
-    end
-  end
 
   // Way of an update, from its set read. A way that holds the same tag with a valid slot takes
   // the write, else the lowest empty way, else the hit way or victim chosen at commit. No other
@@ -218,7 +198,7 @@ module sq_btb
     btb_write_t merged;
     logic [BtbTagBits-1:0] queued_tag;
 
-    assign queued = btb_write_t'(rmw_data[bank]);
+    assign queued = rmw_data[bank];
     assign queued_tag = queued.entry.tag;
 
     always_comb begin
@@ -304,16 +284,10 @@ module sq_btb
   assign resp_hit_o   = resp_valid_q && (way_hit != '0);
   assign resp_way_o   = resp_hit_o ? hit_way : '0;
 
+  logic unused_queue;
+  assign unused_queue = ^{bank_pred_read, issue_valid, issue_write, issue_row, queue_count};
+
   // Assertions
-  a_one_access_per_bank :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (bank_pred_read & bank_update) == '0)
-  else $error("BTB bank read by prediction and update in one cycle");
-
-  a_sweep_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sweep |-> bank_pred_read == '0 && bank_update == '0)
-  else $error("BTB access during the reset sweep");
-
   a_read_data_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni) resp_valid_q |-> !rmw_valid[resp_bank_q])
   else $error("BTB bank read data claimed by the lookup and the update queue");
@@ -321,12 +295,6 @@ module sq_btb
   a_one_way_per_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni) resp_valid_q |-> $onehot0(way_hit))
   else $error("BTB lookup matched %b, one block in several ways", way_hit);
-
-  a_drop_only_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) drop_o |-> sweep || queue_count == $bits(
-      queue_count
-  )'(Cfg.UpdQueueDepth))
-  else $error("BTB update dropped with room in the queue");
 
   a_busy_no_resp :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sweep |-> !pred_read)

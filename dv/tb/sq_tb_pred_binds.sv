@@ -69,40 +69,40 @@ bind sq_btb sq_tb_btb_copies #(
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .req_i({
-      g_bank[3].g_way[3].u_sram.req_i,
-      g_bank[3].g_way[2].u_sram.req_i,
-      g_bank[3].g_way[1].u_sram.req_i,
-      g_bank[3].g_way[0].u_sram.req_i,
-      g_bank[2].g_way[3].u_sram.req_i,
-      g_bank[2].g_way[2].u_sram.req_i,
-      g_bank[2].g_way[1].u_sram.req_i,
-      g_bank[2].g_way[0].u_sram.req_i,
-      g_bank[1].g_way[3].u_sram.req_i,
-      g_bank[1].g_way[2].u_sram.req_i,
-      g_bank[1].g_way[1].u_sram.req_i,
-      g_bank[1].g_way[0].u_sram.req_i,
-      g_bank[0].g_way[3].u_sram.req_i,
-      g_bank[0].g_way[2].u_sram.req_i,
-      g_bank[0].g_way[1].u_sram.req_i,
-      g_bank[0].g_way[0].u_sram.req_i
+      u_array.g_bank[3].g_lane[3].u_ram.req_i,
+      u_array.g_bank[3].g_lane[2].u_ram.req_i,
+      u_array.g_bank[3].g_lane[1].u_ram.req_i,
+      u_array.g_bank[3].g_lane[0].u_ram.req_i,
+      u_array.g_bank[2].g_lane[3].u_ram.req_i,
+      u_array.g_bank[2].g_lane[2].u_ram.req_i,
+      u_array.g_bank[2].g_lane[1].u_ram.req_i,
+      u_array.g_bank[2].g_lane[0].u_ram.req_i,
+      u_array.g_bank[1].g_lane[3].u_ram.req_i,
+      u_array.g_bank[1].g_lane[2].u_ram.req_i,
+      u_array.g_bank[1].g_lane[1].u_ram.req_i,
+      u_array.g_bank[1].g_lane[0].u_ram.req_i,
+      u_array.g_bank[0].g_lane[3].u_ram.req_i,
+      u_array.g_bank[0].g_lane[2].u_ram.req_i,
+      u_array.g_bank[0].g_lane[1].u_ram.req_i,
+      u_array.g_bank[0].g_lane[0].u_ram.req_i
     }),
     .we_i({
-      g_bank[3].g_way[0].u_sram.we_i,
-      g_bank[2].g_way[0].u_sram.we_i,
-      g_bank[1].g_way[0].u_sram.we_i,
-      g_bank[0].g_way[0].u_sram.we_i
+      u_array.g_bank[3].g_lane[0].u_ram.we_i,
+      u_array.g_bank[2].g_lane[0].u_ram.we_i,
+      u_array.g_bank[1].g_lane[0].u_ram.we_i,
+      u_array.g_bank[0].g_lane[0].u_ram.we_i
     }),
     .addr_i({
-      g_bank[3].g_way[0].u_sram.addr_i,
-      g_bank[2].g_way[0].u_sram.addr_i,
-      g_bank[1].g_way[0].u_sram.addr_i,
-      g_bank[0].g_way[0].u_sram.addr_i
+      u_array.g_bank[3].g_lane[0].u_ram.addr_i,
+      u_array.g_bank[2].g_lane[0].u_ram.addr_i,
+      u_array.g_bank[1].g_lane[0].u_ram.addr_i,
+      u_array.g_bank[0].g_lane[0].u_ram.addr_i
     }),
     .wdata_i({
-      g_bank[3].g_way[0].u_sram.wdata_i,
-      g_bank[2].g_way[0].u_sram.wdata_i,
-      g_bank[1].g_way[0].u_sram.wdata_i,
-      g_bank[0].g_way[0].u_sram.wdata_i
+      u_array.g_bank[3].g_lane[0].u_ram.wdata_i,
+      u_array.g_bank[2].g_lane[0].u_ram.wdata_i,
+      u_array.g_bank[1].g_lane[0].u_ram.wdata_i,
+      u_array.g_bank[0].g_lane[0].u_ram.wdata_i
     }),
     .rdata_i(bank_rdata),
     .resp_valid_i(resp_valid_q),

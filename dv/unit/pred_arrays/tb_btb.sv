@@ -66,10 +66,10 @@ module tb_btb;
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_probe_bank
     for (genvar way = 0; way < Ways; way++) begin : g_probe_way
-      assign sram_req[bank][way]   = dut.g_bank[bank].g_way[way].u_sram.req_i;
-      assign sram_we[bank][way]    = dut.g_bank[bank].g_way[way].u_sram.we_i;
-      assign sram_addr[bank][way]  = dut.g_bank[bank].g_way[way].u_sram.addr_i;
-      assign sram_wdata[bank][way] = dut.g_bank[bank].g_way[way].u_sram.wdata_i;
+      assign sram_req[bank][way]   = dut.u_array.g_bank[bank].g_lane[way].u_ram.req_i;
+      assign sram_we[bank][way]    = dut.u_array.g_bank[bank].g_lane[way].u_ram.we_i;
+      assign sram_addr[bank][way]  = dut.u_array.g_bank[bank].g_lane[way].u_ram.addr_i;
+      assign sram_wdata[bank][way] = dut.u_array.g_bank[bank].g_lane[way].u_ram.wdata_i;
     end
   end
 
