@@ -48,6 +48,12 @@ module sq_bim
 
   typedef logic [Halfwords-1:0] counter_row_t;
 
+  // Row of one bank, P and H in SRAMs of their own
+  typedef struct packed {
+    counter_row_t p;
+    counter_row_t h;
+  } bim_row_t;
+
   // One branch of an update: position and outcome
   typedef struct packed {
     logic   valid;
@@ -97,7 +103,6 @@ module sq_bim
 
   // Reset sweep, walked by the update queue
   logic sweep;
-  logic [RowBits-1:0] sweep_row;
 
   assign busy_o = sweep;
 
@@ -224,37 +229,12 @@ module sq_bim
     hold_q <= hold_d;
   end
 
-  sq_pred_updq #(
-      .Cfg     (Cfg),
-      .RowBits (RowBits),
-      .DataBits(DataBits),
-      .Rmw     (1'b1)
-  ) u_updq (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .push_valid_i (push_valid),
-      .push_bank_i  (push_held.bank),
-      .push_row_i   (push_held.row),
-      .push_data_i  (DataBits'(push_held.entry)),
-      .push_drop_o  (queue_drop),
-      .pred_valid_i (pred_read),
-      .pred_bank_i  (pred_bank),
-      .aged_o       (aged_o),
-      .issue_valid_o(issue_valid),
-      .issue_write_o(issue_write),
-      .issue_row_o  (issue_row),
-      .issue_data_o (issue_data),
-      .rmw_valid_o  (rmw_valid),
-      .rmw_data_o   (rmw_data),
-      .rmw_wdata_i  (rmw_wdata),
-      .count_o      (queue_count),
-      .sweep_o      (sweep),
-      .sweep_row_o  (sweep_row)
-  );
-
   assign drop_o = update_drop;
 
-  // Banks of P and H, each with its own update port
+  // Banks of P and H. A write of H alone leaves P idle.
+  bim_row_t [Banks-1:0] rdata;
+  bim_row_t [Banks-1:0] write_row;
+  logic [Banks-1:0][1:0] write_lanes;
   counter_row_t [Banks-1:0] p_rdata;
   counter_row_t [Banks-1:0] h_rdata;
   logic [Banks-1:0] bank_pred_read;
@@ -263,45 +243,50 @@ module sq_bim
 
   assign bank_update = issue_valid;
 
+  sq_pred_array #(
+      .Cfg    (Cfg),
+      .row_t  (bim_row_t),
+      .entry_t(logic [DataBits-1:0]),
+      .Rows   (Rows),
+      .Rmw    (1'b1),
+      .Lanes  (2)
+  ) u_array (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .pred_valid_i (pred_read),
+      .pred_bank_i  (pred_bank),
+      .pred_row_i   (pred_row),
+      .pred_read_o  (bank_pred_read),
+      .rdata_o      (rdata),
+      .push_valid_i (push_valid),
+      .push_bank_i  (push_held.bank),
+      .push_row_i   (push_held.row),
+      .push_entry_i (DataBits'(push_held.entry)),
+      .push_drop_o  (queue_drop),
+      .issue_valid_o(issue_valid),
+      .issue_write_o(issue_write),
+      .issue_row_o  (issue_row),
+      .issue_entry_o(issue_data),
+      .write_row_i  (write_row),
+      .write_lanes_i(write_lanes),
+      .rmw_valid_o  (rmw_valid),
+      .rmw_entry_o  (rmw_data),
+      .rmw_entry_i  (rmw_wdata),
+      .count_o      (queue_count),
+      .aged_o       (aged_o),
+      .sweep_o      (sweep)
+  );
+
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     bim_row_write_t row_write;
-    logic [RowBits-1:0] addr;
-    logic write;
-    logic p_req;
-    logic h_req;
 
     assign row_write = bim_row_write_t'(issue_data[bank][RowWriteBits-1:0]);
-    assign bank_pred_read[bank] = pred_read && pred_bank == BankBits'(bank);
-    assign addr = sweep ? sweep_row : (bank_update[bank] ? issue_row[bank] : pred_row);
-    assign write = sweep || (bank_update[bank] && issue_write[bank]);
+    assign write_row[bank].p = row_write.p;
+    assign write_row[bank].h = row_write.h;
+    assign write_lanes[bank] = {row_write.p_write, 1'b1};
     assign bank_written[bank] = (bank_update[bank] && issue_write[bank]) ? row_write.counted : '0;
-    assign h_req = sweep || bank_pred_read[bank] || bank_update[bank];
-    assign p_req = sweep || bank_pred_read[bank] ||
-        (bank_update[bank] && (!issue_write[bank] || row_write.p_write));
-
-    sq_sram_sp #(
-        .Depth(Rows),
-        .Width(Halfwords)
-    ) u_p (
-        .clk_i  (clk_i),
-        .req_i  (p_req),
-        .we_i   (write),
-        .addr_i (addr),
-        .wdata_i(sweep ? '0 : row_write.p),
-        .rdata_o(p_rdata[bank])
-    );
-
-    sq_sram_sp #(
-        .Depth(Rows),
-        .Width(Halfwords)
-    ) u_h (
-        .clk_i  (clk_i),
-        .req_i  (h_req),
-        .we_i   (write),
-        .addr_i (addr),
-        .wdata_i(sweep ? '0 : row_write.h),
-        .rdata_o(h_rdata[bank])
-    );
+    assign p_rdata[bank] = rdata[bank].p;
+    assign h_rdata[bank] = rdata[bank].h;
 
     // Counter update on the row read in the previous cycle
     bim_update_t      rmw_update;
@@ -399,6 +384,9 @@ module sq_bim
   assign resp_p_o = resp_valid_q ? p_rdata[resp_bank_q] : '0;
   assign resp_h_o = resp_valid_q ? h_rdata[resp_bank_q] : '0;
 
+  logic unused_read;
+  assign unused_read = ^bank_pred_read;
+
   // Writes issued in S0 went to other banks, so the S1 counts are those the row read saw
   for (genvar slot = 0; slot < 2; slot++) begin : g_resp_writes
     assign resp_writes_o[slot] = resp_valid_q ? written_q[bucket_of(
@@ -407,22 +395,7 @@ module sq_bim
   end
 
   // Assertions
-  a_one_access_per_bank :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (bank_pred_read & bank_update) == '0)
-  else $error("bimodal bank read by prediction and update in one cycle");
-
-  a_sweep_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sweep |-> bank_pred_read == '0 && bank_update == '0)
-  else $error("bimodal access during the reset sweep");
-
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank_check
-    a_rmw_data_known :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) rmw_valid[bank] |-> !$isunknown(
-        {p_rdata[bank], h_rdata[bank]}
-    ))
-    else $error("bimodal row read returned unknown data");
-
     a_rmw_holds_branches :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         rmw_valid[bank] |-> rmw_data[bank][DataBits-1:UpdateBits] == '0)

@@ -75,14 +75,14 @@ module tb_bim;
   logic [Banks-1:0] bank_update;
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_probe_bank
-    assign p_req[bank]   = dut.g_bank[bank].u_p.req_i;
-    assign p_we[bank]    = dut.g_bank[bank].u_p.we_i;
-    assign p_addr[bank]  = dut.g_bank[bank].u_p.addr_i;
-    assign p_wdata[bank] = dut.g_bank[bank].u_p.wdata_i;
-    assign h_req[bank]   = dut.g_bank[bank].u_h.req_i;
-    assign h_we[bank]    = dut.g_bank[bank].u_h.we_i;
-    assign h_addr[bank]  = dut.g_bank[bank].u_h.addr_i;
-    assign h_wdata[bank] = dut.g_bank[bank].u_h.wdata_i;
+    assign p_req[bank]   = dut.u_array.g_bank[bank].g_lane[1].u_ram.req_i;
+    assign p_we[bank]    = dut.u_array.g_bank[bank].g_lane[1].u_ram.we_i;
+    assign p_addr[bank]  = dut.u_array.g_bank[bank].g_lane[1].u_ram.addr_i;
+    assign p_wdata[bank] = dut.u_array.g_bank[bank].g_lane[1].u_ram.wdata_i;
+    assign h_req[bank]   = dut.u_array.g_bank[bank].g_lane[0].u_ram.req_i;
+    assign h_we[bank]    = dut.u_array.g_bank[bank].g_lane[0].u_ram.we_i;
+    assign h_addr[bank]  = dut.u_array.g_bank[bank].g_lane[0].u_ram.addr_i;
+    assign h_wdata[bank] = dut.u_array.g_bank[bank].g_lane[0].u_ram.wdata_i;
   end
   assign bank_update = dut.bank_update;
 
