@@ -134,11 +134,6 @@ Weaknesses
   with the active entry for a stale checkpoint or a failed rebase, and whether a resync's count
   saturates at 1023. The interface document says that a disabled predictor reports no hit, and the
   loop section says that its enable stops predictions only.
-- The update-queue instance and the per-bank port multiplexing of the prediction read, the issued
-  update and the reset sweep are written out in each of the five predictor table units
-  (``sq_bim``, ``sq_btb``, ``sq_tage_table``, ``sq_ind_table``, ``sq_sc_table``). One banked-array
-  unit around the update queue and the SRAM wrapper would serve them all. It would touch every
-  predictor array and the proved queue, and has not been done.
 - The indirect predictor hashes only the conditional-branch history, so a dispatch loop whose
   history stays constant (``interp``) cannot be told apart: its indirect jumps mispredict at
   38 per 1,000 instructions in the design and in the reference model.
