@@ -55,12 +55,69 @@ module sq_uopq
   localparam int unsigned WideBits = $clog2(2 * BodyDepth);
   localparam int unsigned DeliveredBits = 5;
   localparam int unsigned HeldBlocks = 2;
+  localparam int unsigned BankBits = $clog2(DecodeWidth);
+  localparam int unsigned BodyRows = BodyDepth / DecodeWidth;
+  localparam int unsigned RowBits = PtrBits - BankBits;
+  localparam int unsigned RowSlices = (RowWidth + DecodeWidth - 1) / DecodeWidth;
 
   typedef logic [SumBits-1:0] sum_t;
+  typedef logic [BankBits-1:0] bank_t;
+  typedef logic [RowBits-1:0] row_t;
+  typedef sq_uop_t [DecodeWidth-1:0] bank_uop_t;
+  typedef logic [DecodeWidth-1:0] bank_bits_t;
 
   function automatic logic [PtrBits-1:0] wrap(input logic [WideBits-1:0] position);
     return (position >= WideBits'(BodyDepth)) ? PtrBits'(position - WideBits'(BodyDepth)) :
         PtrBits'(position);
+  endfunction
+
+  // Body banks. Queue position p sits in bank p mod DecodeWidth, row p / DecodeWidth, which is
+  // entry p of body_q, so a row of lanes reaches its banks through one rotation.
+  function automatic row_t row_step(input row_t row, input logic [RowBits:0] step);
+    logic [RowBits+1:0] next;
+    next = (RowBits + 2)'(row) + (RowBits + 2)'(step);
+    if (next >= (RowBits + 2)'(BodyRows)) next = next - (RowBits + 2)'(BodyRows);
+    return row_t'(next);
+  endfunction
+
+  // Lane l to bank l + amount, then back, in log2 stages of two-way selects
+  function automatic bank_uop_t rotate_up(input bank_uop_t lanes, input bank_t amount);
+    bank_uop_t result;
+    bank_uop_t shifted;
+    result = lanes;
+    for (int stage = 0; stage < BankBits; stage++) begin
+      for (int bank = 0; bank < DecodeWidth; bank++) begin
+        shifted[bank] = result[(bank+DecodeWidth-(1<<stage))%DecodeWidth];
+      end
+      if (amount[stage]) result = shifted;
+    end
+    return result;
+  endfunction
+
+  function automatic bank_uop_t rotate_down(input bank_uop_t banks, input bank_t amount);
+    bank_uop_t result;
+    bank_uop_t shifted;
+    result = banks;
+    for (int stage = 0; stage < BankBits; stage++) begin
+      for (int lane = 0; lane < DecodeWidth; lane++) begin
+        shifted[lane] = result[(lane+(1<<stage))%DecodeWidth];
+      end
+      if (amount[stage]) result = shifted;
+    end
+    return result;
+  endfunction
+
+  function automatic bank_bits_t rotate_bits_up(input bank_bits_t lanes, input bank_t amount);
+    bank_bits_t result;
+    bank_bits_t shifted;
+    result = lanes;
+    for (int stage = 0; stage < BankBits; stage++) begin
+      for (int bank = 0; bank < DecodeWidth; bank++) begin
+        shifted[bank] = result[(bank+DecodeWidth-(1<<stage))%DecodeWidth];
+      end
+      if (amount[stage]) result = shifted;
+    end
+    return result;
   endfunction
 
   // State
@@ -404,20 +461,71 @@ module sq_uopq
     end
   end
 
-  // Head row refill: body entries first, then the input row shifted past them. The shift uses the
-  // occupancy before the redirect to keep the kill off the data path. A cut body kills the whole
-  // input row, so the lanes where the two counts differ are never valid.
-  sq_uop_t [DecodeWidth-1:0] refill_uop;
+  // Every input lane is written at the tail, also one that goes straight to the head row, whose
+  // slot the read pointer then skips. The slots past the tail are free, so a killed lane is harmless.
+  // The hit row is written there in every cycle without an F4 row while a whole row fits, hit or
+  // not, because the hit is decided late in F1 and must stay off the enables of the body.
+  logic hit_room;
+
+  assign hit_room = body_count_q <= CountBits'(BodyDepth - HitWidth);
+
+  // Row to write, in slices of the decode width, each rotated from lanes to banks
+  bank_t write_bank;
+  row_t write_row;
+  bank_uop_t [RowSlices-1:0] lane_uop;
+  bank_bits_t [RowSlices-1:0] lane_write;
+  bank_uop_t [RowSlices-1:0] slice_uop;
+  bank_bits_t [RowSlices-1:0] slice_write;
+
+  assign write_bank = body_write[BankBits-1:0];
+  assign write_row  = body_write[PtrBits-1:BankBits];
 
   always_comb begin
-    for (int lane = 0; lane < DecodeWidth; lane++) begin
-      refill_uop[lane] = body_q[wrap(WideBits'(body_read_q)+WideBits'(lane))];
-      for (int shift = 0; shift <= lane; shift++) begin
-        if ((body_count_q == CountBits'(shift)) && (lane - shift < InWidth)) begin
-          refill_uop[lane] = in_uop_i[lane-shift];
+    for (int slice = 0; slice < RowSlices; slice++) begin
+      for (int bank = 0; bank < DecodeWidth; bank++) begin
+        int lane;
+        lane = slice * DecodeWidth + bank;
+        lane_uop[slice][bank]   = '0;
+        lane_write[slice][bank] = 1'b0;
+        if (lane < HitWidth) begin
+          lane_uop[slice][bank]   = hit_uop_i[lane];
+          lane_write[slice][bank] = !write && hit_room;
+        end
+        if (lane < InWidth) begin
+          if (write || lane >= HitWidth) lane_uop[slice][bank] = in_uop_i[lane];
+          if (write) lane_write[slice][bank] = in_valid_i[lane];
         end
       end
+      slice_uop[slice]   = rotate_up(lane_uop[slice], write_bank);
+      slice_write[slice] = rotate_bits_up(lane_write[slice], write_bank);
     end
+  end
+
+  // Head row refill: body entries first, then the input row past them. Each bank reads the row of
+  // its first position at or after the read pointer, and a bank past the occupancy takes the lane
+  // of the input row that the write rotation brought to it. The occupancy before the redirect
+  // picks, to keep the kill off the data path. A cut body kills the whole input row, so the lanes
+  // where the two counts differ are never valid.
+  bank_t read_bank;
+  row_t read_row;
+  bank_uop_t bank_uop;
+  sq_uop_t [DecodeWidth-1:0] refill_uop;
+
+  assign read_bank = body_read_q[BankBits-1:0];
+  assign read_row  = body_read_q[PtrBits-1:BankBits];
+
+  always_comb begin
+    for (int bank = 0; bank < DecodeWidth; bank++) begin
+      row_t row;
+      bank_t distance;
+      row = row_step(read_row, (RowBits + 1)'(bank_t'(bank) < read_bank));
+      distance = bank_t'(bank) - read_bank;
+      bank_uop[bank] = body_q[row*DecodeWidth+bank];
+      if (body_count_q < CountBits'(DecodeWidth) && CountBits'(distance) >= body_count_q) begin
+        bank_uop[bank] = slice_uop[0][bank];
+      end
+    end
+    refill_uop = rotate_down(bank_uop, read_bank);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -441,22 +549,13 @@ module sq_uopq
     if (!hold) head_uop_q <= refill_uop;
   end
 
-  // Every input lane is written at the tail, also one that goes straight to the head row, whose
-  // slot the read pointer then skips. The slots past the tail are free, so a killed lane is harmless.
-  // The hit row is written there in every cycle without an F4 row while a whole row fits, hit or
-  // not, because the hit is decided late in F1 and must stay off the enables of the body.
-  logic hit_room;
-
-  assign hit_room = body_count_q <= CountBits'(BodyDepth - HitWidth);
-
+  // Body write. A bank before the write bank takes each slice one row further on.
   always_ff @(posedge clk_i) begin
-    for (int lane = 0; lane < RowWidth; lane++) begin
-      if (write) begin
-        if (lane < InWidth && in_valid_i[lane]) begin
-          body_q[wrap(WideBits'(body_write)+WideBits'(lane))] <= in_uop_i[lane];
-        end
-      end else if (lane < HitWidth && hit_room) begin
-        body_q[wrap(WideBits'(body_write)+WideBits'(lane))] <= hit_uop_i[lane];
+    for (int bank = 0; bank < DecodeWidth; bank++) begin
+      for (int slice = 0; slice < RowSlices; slice++) begin
+        row_t row;
+        row = row_step(write_row, (RowBits + 1)'(slice) + (RowBits + 1)'(bank_t'(bank) < write_bank));
+        if (slice_write[slice][bank]) body_q[row*DecodeWidth+bank] <= slice_uop[slice][bank];
       end
     end
   end
