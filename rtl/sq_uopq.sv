@@ -1,10 +1,11 @@
 // Micro-op queue between F4 and the back end. The oldest micro-ops sit in a head row that drives
-// the port from flops, and the rest wait in a circular body. A head row that leaves or is empty
-// refills in the same cycle from the body and then from the input row, so a write into an empty
-// queue lands in the head row at once. A redirect truncates the tail, which is counted, not searched.
-// Rows from the micro-op cache go to the body only, so that the late hit stays off the head row
-// refill. Such a block can arrive while it is still in S1, and its micro-ops then wait at the tail
-// and are counted out of the refill until S2 reports the block in the next cycle.
+// the port from flops, and the rest wait in a circular body with one bank per lane, which rows
+// enter and leave through rotations by the tail and head positions. A head row that leaves or is
+// empty refills in the same cycle from the body and then from the input row, so a write into an
+// empty queue lands in the head row at once. A redirect truncates the tail, which is counted, not
+// searched. Rows from the micro-op cache go to the body only, so that the late hit stays off the
+// head row refill. Such a block can arrive while it is still in S1, and its micro-ops then wait at
+// the tail and are counted out of the refill until S2 reports the block in the next cycle.
 module sq_uopq
   import sq_pkg::*;
 #(
@@ -114,6 +115,19 @@ module sq_uopq
     for (int stage = 0; stage < BankBits; stage++) begin
       for (int bank = 0; bank < DecodeWidth; bank++) begin
         shifted[bank] = result[(bank+DecodeWidth-(1<<stage))%DecodeWidth];
+      end
+      if (amount[stage]) result = shifted;
+    end
+    return result;
+  endfunction
+
+  function automatic bank_bits_t rotate_bits_down(input bank_bits_t banks, input bank_t amount);
+    bank_bits_t result;
+    bank_bits_t shifted;
+    result = banks;
+    for (int stage = 0; stage < BankBits; stage++) begin
+      for (int lane = 0; lane < DecodeWidth; lane++) begin
+        shifted[lane] = result[(lane+(1<<stage))%DecodeWidth];
       end
       if (amount[stage]) result = shifted;
     end
@@ -427,33 +441,55 @@ module sq_uopq
 
   // Head lanes to load. Survivors are a prefix of the queue order (body, then input row), and the
   // held micro-ops that stay are the last of them, so a lane loads when the position that lies the
-  // staying held count past it holds a survivor. The positions for each set of staying blocks come
-  // from flops, which leaves the redirect only to pick among prepared selects.
+  // staying held count past it holds a survivor. For each set of staying blocks, the window of body
+  // positions is read from the banks and the input lanes are picked by selects that come from
+  // flops, which leaves the redirect only to pick among prepared windows.
   localparam int unsigned HeldSets = 2 ** HeldBlocks;
+  localparam int unsigned InSpan = DecodeWidth + InWidth - 1;
 
   sum_t [HeldSets-1:0] held_offset;
+  bank_bits_t [HeldSets-1:0] lane_in_body;
+  bank_bits_t [HeldSets-1:0] window_alive;
+  logic [HeldSets-1:0][InSpan-1:0] in_start;
   logic [DecodeWidth-1:0][HeldSets-1:0] lane_survives;
 
   always_comb begin
     for (int set = 0; set < HeldSets; set++) begin
+      logic [PtrBits-1:0] start;
+      bank_t start_bank;
+      bank_bits_t bank_alive;
       held_offset[set] = '0;
       for (int entry = 0; entry < HeldBlocks; entry++) begin
         if (set[entry]) held_offset[set] = held_offset[set] + held_count_q[entry];
       end
+
+      start = wrap(WideBits'(body_read_q) + WideBits'(held_offset[set]));
+      start_bank = start[BankBits-1:0];
+      for (int bank = 0; bank < DecodeWidth; bank++) begin
+        row_t row;
+        row = row_step(start[PtrBits-1:BankBits], (RowBits + 1)'(bank_t'(bank) < start_bank));
+        bank_alive[bank] = !body_kill[row*DecodeWidth+bank];
+      end
+      window_alive[set] = rotate_bits_down(bank_alive, start_bank);
+
+      for (int lane = 0; lane < DecodeWidth; lane++) begin
+        lane_in_body[set][lane] = held_offset[set] + sum_t'(lane) < sum_t'(body_count_q);
+      end
+      for (int shift = 0; shift < InSpan; shift++) begin
+        in_start[set][shift] = held_offset[set] + sum_t'(DecodeWidth - 1) ==
+            sum_t'(body_count_q) + sum_t'(shift);
+      end
     end
+
     for (int lane = 0; lane < DecodeWidth; lane++) begin
       for (int set = 0; set < HeldSets; set++) begin
-        sum_t position;
-        position = held_offset[set] + sum_t'(lane);
         lane_survives[lane][set] = 1'b0;
-        for (int entry = 0; entry < BodyDepth; entry++) begin
-          if (body_valid[entry] && (sum_t'(body_distance[entry]) == position)) begin
-            lane_survives[lane][set] |= !body_kill[entry];
-          end
-        end
-        for (int in_lane = 0; in_lane < InWidth; in_lane++) begin
-          if (sum_t'(body_count_q) + sum_t'(in_lane) == position) begin
-            lane_survives[lane][set] |= in_keep[in_lane];
+        if (lane_in_body[set][lane]) begin
+          lane_survives[lane][set] = window_alive[set][lane];
+        end else begin
+          for (int in_lane = 0; in_lane < InWidth; in_lane++) begin
+            lane_survives[lane][set] |=
+                in_start[set][in_lane+DecodeWidth-1-lane] && in_keep[in_lane];
           end
         end
       end
@@ -485,7 +521,7 @@ module sq_uopq
       for (int bank = 0; bank < DecodeWidth; bank++) begin
         int lane;
         lane = slice * DecodeWidth + bank;
-        lane_uop[slice][bank]   = '0;
+        lane_uop[slice][bank] = '0;
         lane_write[slice][bank] = 1'b0;
         if (lane < HitWidth) begin
           lane_uop[slice][bank]   = hit_uop_i[lane];
@@ -516,7 +552,7 @@ module sq_uopq
 
   always_comb begin
     for (int bank = 0; bank < DecodeWidth; bank++) begin
-      row_t row;
+      row_t  row;
       bank_t distance;
       row = row_step(read_row, (RowBits + 1)'(bank_t'(bank) < read_bank));
       distance = bank_t'(bank) - read_bank;
@@ -554,7 +590,8 @@ module sq_uopq
     for (int bank = 0; bank < DecodeWidth; bank++) begin
       for (int slice = 0; slice < RowSlices; slice++) begin
         row_t row;
-        row = row_step(write_row, (RowBits + 1)'(slice) + (RowBits + 1)'(bank_t'(bank) < write_bank));
+        row =
+            row_step(write_row, (RowBits + 1)'(slice) + (RowBits + 1)'(bank_t'(bank) < write_bank));
         if (slice_write[slice][bank]) body_q[row*DecodeWidth+bank] <= slice_uop[slice][bank];
       end
     end
@@ -619,6 +656,32 @@ module sq_uopq
     end
   end
 
+  // Flat references for the rotations: the entry at each lane's position, and what a refilling lane
+  // must take
+  logic [RowWidth-1:0][PtrBits-1:0] write_slot;
+  logic [RowWidth-1:0] slot_written;
+  sq_uop_t [RowWidth-1:0] slot_uop;
+  sq_uop_t [DecodeWidth-1:0] refill_expected;
+
+  always_comb begin
+    for (int lane = 0; lane < RowWidth; lane++) begin
+      write_slot[lane] = wrap(WideBits'(body_write) + WideBits'(lane));
+      slot_written[lane] = write ? (lane < InWidth && in_valid_i[lane]) :
+          (lane < HitWidth && hit_room);
+      slot_uop[lane] = '0;
+      if (lane < HitWidth) slot_uop[lane] = hit_uop_i[lane];
+      if (lane < InWidth && (write || lane >= HitWidth)) slot_uop[lane] = in_uop_i[lane];
+    end
+    for (int lane = 0; lane < DecodeWidth; lane++) begin
+      refill_expected[lane] = body_q[wrap(WideBits'(body_read_q)+WideBits'(lane))];
+      for (int in_lane = 0; in_lane < InWidth; in_lane++) begin
+        if (sum_t'(body_count_q) + sum_t'(in_lane) == sum_t'(lane)) begin
+          refill_expected[lane] = in_uop_i[in_lane];
+        end
+      end
+    end
+  end
+
   a_quiet_in_reset :
   assert property (@(posedge clk_i) !live_q |-> !in_ready_o && (out_valid_o == '0))
   else $error("sq_uopq: handshake active during reset");
@@ -632,6 +695,14 @@ module sq_uopq
   a_body_bound :
   assert property (@(posedge clk_i) disable iff (!live_q) body_count_q <= CountBits'(BodyDepth))
   else $error("sq_uopq: body occupancy out of range");
+
+  // The banks need whole rows, and each slice of a written row a row of its own
+  if (DecodeWidth != 2 ** BankBits || BodyDepth != BodyRows * DecodeWidth ||
+      RowSlices > BodyRows) begin : g_bank_shape
+    a_bank_shape :
+    assert property (@(posedge clk_i) 1'b0)
+    else $error("sq_uopq: the body depth is not a whole number of rows of a power-of-two width");
+  end
 
   if (BodyDepth != 2 ** PtrBits) begin : g_pointer_bound
     a_pointer_bound :
@@ -689,6 +760,23 @@ module sq_uopq
   a_refill_count :
   assert property (@(posedge clk_i) disable iff (!live_q) refill == DecodeWidth'((1 << take) - 1))
   else $error("sq_uopq: head row refill lanes differ from the refill count");
+
+  for (genvar lane = 0; lane < DecodeWidth; lane++) begin : g_refill_payload
+    a_refill_payload :
+    assert property (@(posedge clk_i) disable iff (!live_q)
+        refill[lane] |-> refill_uop[lane] == refill_expected[lane])
+    else $error("sq_uopq: a refilled head lane differs from the queue position it stands for");
+  end
+
+  for (genvar lane = 0; lane < RowWidth; lane++) begin : g_body_write
+    a_body_write :
+    assert property (@(posedge clk_i) disable iff (!live_q) slot_written[lane] |=> body_q[$past(
+        write_slot[lane]
+    )] == $past(
+        slot_uop[lane]
+    ))
+    else $error("sq_uopq: a written lane did not reach the entry at its queue position");
+  end
 
   a_read_next :
   assert property (@(posedge clk_i) disable iff (!live_q) !hold |-> read_next == wrap(
