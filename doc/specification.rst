@@ -917,6 +917,21 @@ fusion rules are given in the interface document.
 The micro-op queue is a flop FIFO with a head row that drives the port. A write into an empty queue
 lands in the head row. The back end takes every offered micro-op when it asserts ready.
 
+Behind the head row, the body holds the rest (32 micro-ops, 16 in the small build) in one bank per
+decode lane, four rows deep. Queue position p lies in bank p mod W, row p / W, where W is the decode
+width. A row written at the tail reaches its banks through one rotation by the tail position, and a
+micro-op cache row of twice the decode width is written as two such slices on consecutive rows.
+Whenever the head row is taken or empty, it reloads up to W micro-ops. Each bank gives the entry of
+its first position at or after the read pointer, and the result is rotated back by the read
+position. A bank that lies past the occupancy gives the input lane that the write rotation brought
+to it instead, which is how a row from F4 reaches an empty head row in the cycle it is written. For
+example, with the read pointer at 13 in the large build, head lanes 0 to 2 come from banks 5 to 7
+of row 1, and lanes 3 to 7 from banks 0 to 4 of row 2.
+
+Every input row is written into the body as well, and the read pointer then skips the positions
+that went straight to the head row. A redirect removes a suffix of the queue in program order, so
+the survivors are counted from the first killed position, and nothing is compacted.
+
 Redirects
 ---------
 
