@@ -320,102 +320,107 @@ different halfwords of its packet still trains one entry:
    * - mark_live
      - 1
      - ``mark`` names a block that has not yet retired
-   * - since
-     - 6 (5 small)
-     - continuing outcomes committed since the last resync, all ones when unknown
 
-Reset clears every valid, age and in_sync bit and the active entry's valid bit, and the FTQ's wrap
-bits start at 0.
+Beside the entries, a list of the two most recently advanced entries (``recent``, each an entry
+number and a valid bit, ``recent[0]`` first) picks the entries that a block checkpoints. Reset
+clears every valid, age and in_sync bit and both ``recent`` valid bits, and the FTQ's wrap bits
+start at 0.
 
-Lookup. The block in S1 compares its packet's tag with every valid entry. An entry is bound to the
-block's BTB slot whose offset equals the entry's offset, when that slot is a conditional branch at
-or after the block's start. When two entries are bound, slot 0's entry leads when it is confident,
-and slot 1's when only that one is. A leading entry that is confident and in sync has a prediction
-for its slot: ``dir`` while ``spec`` differs from ``trip``, and the exit (``!dir``) when they are
-equal.
-That prediction is used, and replaces the corrector's and TAGE's for the slot, while the loop
-enable bit is set and the usefulness counter (below) is at least 0.
+Lookup in S1. The block in S1 compares its packet's tag with every valid entry, using its PC alone.
+For each halfword ``h`` at or after the block's start, the entry whose offset is ``h`` (at most one
+matches) gives the halfword a hit, its entry number, whether it is confident, whether it predicts
+(confident and in sync), and its prediction: ``dir`` while ``spec`` differs from ``trip``, and the
+exit (``!dir``) when they are equal. These values already include the S2 advance of the same cycle
+(below), so loop blocks that follow each other in consecutive cycles count every iteration. The
+BPU takes a BTB slot's loop prediction by selecting the slot offset's halfword. A conditional slot
+uses it when the halfword predicts, the loop enable bit is set and the usefulness counter (below) is
+at least 0, except that slot 1 yields to a confident entry on slot 0. The loop prediction then
+replaces the corrector's and TAGE's for the slot. The halfword values, the loop enable and the
+usefulness test are registered for S2.
 
-The block's metadata keeps a checkpoint of one entry: the leading entry when one is confident,
-else the active entry, else a bound entry (slot 0's first). The active entry is a register of an
-entry number and a valid bit that takes the entry of every S2 advance (the checkpointed entry's
-when two advance) and, at a restore, the entry of the restored checkpoint, and that clears when its
-entry is freed or allocated. The checkpoint holds the entry's number, its ``spec``, ``in_sync`` and
-``exit_seen`` before the block, and whether the entry is bound, on which slot. When it is bound,
-the metadata also keeps whether it was confident, whether its prediction was there and whether it
-was used, the direction it predicted, and the direction that TAGE and the corrector gave the slot.
-A young entry on a body branch that mispredicts often would otherwise take the checkpoint from the
-loop entry, which would then leave sync at each of those mispredicts.
+Binding in S2. The block in S2 selects the registered halfword values by the offsets of its final
+prediction's conditional slots (the slots that lie inside the block, slot 0 first). An entry so
+selected is bound to that slot and is one of the block's own entries. The leading slot is slot 1
+when only slot 1's entry is confident, and slot 0 otherwise. The metadata keeps the hit and entry
+number of each slot, and of the leading slot whether its entry was confident, whether its
+prediction was there and whether it was used, the direction it predicted, and the direction that
+TAGE and the corrector gave the slot.
+
+Checkpoint. Each block's metadata also keeps two checkpoint records, each with a valid bit, an
+entry number and the entry's ``spec``, ``in_sync`` and ``exit_seen`` before the block. The
+candidates are, in this order, the leading slot's own entry, the other slot's own entry,
+``recent[0]`` and ``recent[1]`` (a ``recent`` entry that is also an own entry appears once). The
+records take the first two candidates that are confident and, when fewer than two are, the first
+of the others in the same order. For example, a block whose own entry belongs to a body branch
+that is not confident keeps the loop's confident entry from ``recent`` and then its own entry.
+Confident entries go first because only they predict, and an entry that is not confident resyncs
+at its marker without cost.
 
 Usefulness. A loop entry can become confident on a branch whose trips merely repeated a few times,
 and then override a TAGE that was right. A signed 4-bit counter (-8 to 7, -1 after reset) keeps the
-loop predictor's record against TAGE and the corrector. At commit, a slot whose loop prediction was
-there and differed from the direction that TAGE and the corrector gave moves the counter up when
-the loop's direction was right and down when it was wrong, saturating. The counter is a flop and
-is not restored at a redirect.
+loop predictor's record against TAGE and the corrector. At commit, a leading slot whose loop
+prediction was there and differed from the direction that TAGE and the corrector gave moves the
+counter up when the loop's direction was right and down when it was wrong, saturating. The counter
+is a flop and is not restored at a redirect.
 
-Speculative advance. When the block enters S2, every entry bound to one of its slots advances by
-the final prediction of that slot, provided the slot is at or before the block's final end: a
-continuing outcome adds one to ``spec``, an exit sets it to 0. An in-sync entry then records the
-block in ``mark`` and sets ``mark_live``. An out-of-sync entry advances only for a block younger
-than its marker, and an exit also sets ``exit_seen``. A block in S1 in the cycle after sees the
-advanced entry, so loop blocks that follow each other in consecutive cycles count every iteration.
-A ``spec`` that would pass 1023 stays at 1023. A bound entry that does not lead advances too,
-although it predicts nothing for the block. Without that advance it would miss every pass of its
-branch in such blocks while staying in sync, as the inner branch of a two-branch packet does in
-``recurse``.
+Speculative advance. The block advances its own entries in S2 by the final prediction of their
+slots, unless a back-end or pre-decode redirect in the same cycle squashes it or names it (a block
+that a redirect names is restored in the next cycle instead). The overridden block of an S2
+override advances. A slot at or before the block's final end steps its entry: a continuing outcome
+adds one to ``spec``, an exit sets it to 0, and a ``spec`` that would pass 1023 stays at 1023. An
+in-sync entry then records the block in ``mark`` and sets ``mark_live``. An out-of-sync entry
+advances only for a block younger than its marker, and an exit also sets ``exit_seen``. A bound
+entry that does not lead advances too, although it predicts nothing for the block, as the inner
+branch of a two-branch packet does in ``recurse``. ``recent`` then takes the first two distinct
+entries of the advanced entries (leading slot first) and the old ``recent``, confident ones first
+in that order, then the others in that order. An entry that is freed or allocated leaves
+``recent``.
 
 Recovery. A pre-decode or back-end redirect naming block ``B`` acts in the cycle in which the FTQ
 returns ``B``'s checkpoint (the cycle after the redirect). An override acts on nothing, because the
 overridden block advanced with its final prediction and the squashed blocks in S0 and S1 advanced
-nothing. Let ``e`` be the entry of ``B``'s checkpoint, when it has one, and let ``B``'s step be its
-corrected outcome of ``e``'s slot (continuing, exit, or none when the slot lies behind ``B``'s
-corrected end) when ``e`` is bound to ``B``, and none otherwise. ``e`` is stale when it is free, or
-out of sync with a marker at or younger than ``B``: it was then allocated after ``B`` was predicted,
-and the checkpoint describes another branch.
+nothing. ``B``'s step of an entry is ``B``'s corrected outcome of the entry's branch (continuing,
+exit, or none when the branch lies behind ``B``'s corrected end, or ``B`` has no instruction). It
+applies to ``B``'s own entries and to the valid entry whose tag is that of ``B``'s packet and whose
+offset is the redirect's offset, found by address in the table whether or not ``B`` recorded a
+hit. Every other entry has no step.
 
-- When ``e`` is not stale and its checkpoint was in sync, ``e`` takes the checkpoint's ``spec``
-  advanced by ``B``'s step, is in sync, and records ``B`` in ``mark``.
-- When ``e`` is not stale, its checkpoint was out of sync and ``e`` still is, its marker is older
-  than ``B`` and is the one that ``B``'s lookup saw. ``e`` keeps it and takes the checkpoint's
-  ``spec`` and ``exit_seen`` advanced by ``B``'s step (an exit sets ``exit_seen``).
-- When ``e`` is not stale, its checkpoint was out of sync and ``e`` is now in sync, ``e`` has
-  resynced since ``B``'s lookup, at the marker that the lookup saw. The checkpoint's ``spec``
-  counted from that marker, and ``committed - since`` is what ``committed`` was then. When the
-  checkpoint's ``exit_seen`` is set or ``since`` is known, ``e`` takes ``committed - since + spec``
-  (``spec`` alone when ``exit_seen``, saturating at 1023) advanced by ``B``'s step, is in sync, and
-  records ``B`` in ``mark``. Otherwise the next rule takes it out of sync.
-- Every other entry whose ``mark`` is live and at or younger than ``B``, and every other
-  out-of-sync entry, is out of sync afterwards, with ``B`` as its marker, ``spec`` 0 and
-  ``exit_seen`` clear. The ones that were in sync count in LOOP_DESYNC.
+- A valid entry that a checkpoint record names and that the record saved in sync takes the saved
+  ``spec`` advanced by its step, is in sync with ``exit_seen`` clear, and records ``B`` in ``mark``
+  (live).
+- Every other entry that is out of sync, or whose ``mark`` is live and at or younger than ``B``, is
+  out of sync afterwards, with ``B`` as its marker, ``spec`` 0 and ``exit_seen`` clear. A record
+  saved out of sync gets this rule too. The entries that were in sync count in LOOP_DESYNC.
+- Every other entry stays in sync and advances ``spec`` by its step. This is how a mispredicted
+  loop branch in a block that missed the BTB gets its corrected outcome.
 
-The checkpoint of the active entry is what lets a loop resync while its body keeps mispredicting.
-In a long loop whose body branch sits in a block of its own and mispredicts every few passes, each
-redirect names the body's block, which is not bound to the loop entry. Without the active entry,
-each such redirect would restart the loop entry's marker before the previous marker retired, and
-the entry would never be in sync again. With it, the entry is put back from the body block's
-checkpoint and stays in sync. An in-sync entry whose ``mark`` is ``B`` itself and that ``B``'s
-checkpoint does not restore (it was bound beside the checkpointed entry, or resynced in ``B``'s
-lookup cycle) advanced by ``B``'s predicted outcome, so it drops out of sync as well. Comparing FTQ
-indices with their wrap bits, index ``x`` is younger than ``y`` when their wrap bits are equal and
-``x > y``, or differ and ``x < y``.
+``recent`` then holds the restored records' entries, in record order. Comparing FTQ indices with
+their wrap bits, index ``x`` is younger than ``y`` when their wrap bits are equal and ``x > y``, or
+differ and ``x < y``.
+
+The checkpoint of the recently advanced entries is what keeps a loop in sync while its body keeps
+mispredicting. In ``databranch`` the loop body holds four data-dependent branches and the
+period-four branch ``(i & 3) == 1``, which the loop predictor predicts. Each mispredict of a data
+branch squashes the blocks after it, among them the last block that advanced the period-four
+branch's entry. That entry is confident and was advanced last, so it is in the data branch block's
+checkpoint, and the restore gives it back its count instead of leaving it out of sync until the
+marker commits.
 
 Retirement and resync. The FTQ reports every block as its update pointer passes it, in order, at
 most one per cycle, with the block's commit update when it has one. A retirement in the cycle of a
 restore acts after the restore, so an entry that the restore takes out of sync waits for ``B``.
 When the retiring block is an entry's ``mark``, ``mark_live`` clears, and an out-of-sync entry
-becomes in sync with ``spec`` set to ``committed + spec`` (``spec`` alone when ``exit_seen``),
-after the retiring block's own training. Every advance of a block older than the marker has by then
-reached ``committed``, and ``spec`` counted the younger ones. ``since`` clears, and the entry takes
-the youngest block allocated in the FTQ as its ``mark``, live unless that block is the one
-retiring. The new count includes the advances of blocks still in flight, some of them
-perhaps on a wrong path, so a restore of any of them must go through the rules above instead of
-leaving the entry as it is. With the old marker kept and not live, such a restore would leave the
-entry in sync with the squashed blocks counted. In ``loopskip``, whose random body branch
-mispredicts about every other pass, that put the count a few passes ahead and cost most of the
+becomes in sync with ``spec`` set to ``committed + spec`` (``spec`` alone when ``exit_seen``,
+saturating at 1023), after the retiring block's own training, and ``exit_seen`` clears. Every
+advance of a block older than the marker has by then reached ``committed``, and ``spec`` counted
+the younger ones. The entry takes the youngest block allocated in the FTQ as its ``mark``, live
+unless that block is the one retiring. The new count includes the advances of blocks still in
+flight, some of them perhaps on a wrong path, so a restore of any of them must go through the rules
+above instead of leaving the entry as it is. In ``loopskip``, whose random body branch mispredicts
+about every other pass, keeping the old marker put the count a few passes ahead and cost most of the
 exits. When a resync and an S2 advance of the same entry meet in one cycle, the entry takes the
-resync and then the advance. The block in S1 in that cycle sees the entry as it
-was, so it gets no loop prediction when the entry was out of sync.
+resync and then the advance. The block in S1 in that cycle sees the entry as it was, so it gets no
+loop prediction when the entry was out of sync.
 
 An in-sync entry whose ``mark`` is not live has no advance in flight, so after the training and
 resync of each cycle its ``spec`` takes ``committed``. This repairs a count that missed the pass of
@@ -425,29 +430,26 @@ advanced it.
 Training. A committed block trains every valid entry whose tag and offset match one of its
 executed conditional branches (pre-decode summary, at or before its end). A continuing outcome
 adds one to ``committed``, and when ``committed`` would pass 1023 the entry is freed (valid and age
-cleared). It also adds one to a known ``since``, which becomes unknown when it reaches all ones.
-Only blocks older than the youngest block at the resync can still be restored with an out-of-sync
-checkpoint, and fewer of them than the FTQ holds retire in between, so the width suffices. An exit
-makes ``since`` unknown. An exit compares ``committed`` with ``trip``: equal raises ``conf`` (saturating), and
+cleared). An exit compares ``committed`` with ``trip``: equal raises ``conf`` (saturating), and
 otherwise ``trip`` takes ``committed`` and ``conf`` clears. An exit with ``committed`` equal to 0
 frees the entry instead, because such a branch is no loop. ``committed`` then restarts at 0. The
-block's loop prediction belongs to the branch at the offset of the bound slot, and the entry
-that the metadata names is changed by it only while that entry still holds the branch. When the
-prediction was there and right while the direction of TAGE and the corrector was wrong, ``age``
-rises by one (saturating). A loop prediction that was there and wrong clears ``conf``, after the
-exit's own training. LOOP_RIGHT, LOOP_WRONG and LOOP_LOST count that branch from the metadata
-alone, whatever the entry holds by the time the block commits.
+block's loop prediction belongs to the branch at the offset of the leading slot, and the entry that
+the metadata names for that slot is changed by it only while that entry still holds the branch.
+When the prediction was there and right while the direction of TAGE and the corrector was wrong,
+``age`` rises by one (saturating). A loop prediction that was there and wrong clears ``conf``, after
+the exit's own training. LOOP_RIGHT, LOOP_WRONG and LOOP_LOST (confident but not predicting) count
+that branch from the metadata alone, whatever the entry holds by the time the block commits.
 
 Allocation. A committed conditional branch that no valid entry holds, whose direction from TAGE
 (``taken`` in its TAGE metadata, or not taken when no slot was predicted at its offset) was wrong,
 allocates the lowest-numbered entry whose age is 0 and is not trained in the same cycle: valid, the
 branch's tag and offset, ``dir`` the opposite of the outcome (the outcome is taken to be an exit),
-``trip``, ``committed`` and ``conf`` 0, ``since`` unknown, ``age`` 7. The entry starts out of sync,
-with ``spec`` 0 and the youngest block allocated in the FTQ as its marker, so that blocks predicted
-before the allocation never advance it. When that block is the one retiring, the entry starts in
-sync. An allocation wins over an advance of the same entry in that cycle, whose block is then older
-than the marker. When no entry has age 0, every entry's age falls by one instead. At most one entry
-is allocated per block, for its first such branch.
+``trip``, ``committed`` and ``conf`` 0, ``exit_seen`` clear, ``age`` 7. The entry starts out of
+sync, with ``spec`` 0 and the youngest block allocated in the FTQ as its marker, so that blocks
+predicted before the allocation never advance it. When that block is the one retiring, the entry
+starts in sync. An allocation wins over an advance of the same entry in that cycle, whose block is
+then older than the marker. When no entry has age 0, every entry's age falls by one instead. At
+most one entry is allocated per block, for its first such branch.
 
 The loop enable bit of CTRL stops predictions only. A disabled loop predictor goes on advancing,
 recovering, training and allocating, so it predicts as soon as it is enabled again.
@@ -705,7 +707,7 @@ redirect. The entry count is even.
 
 Each bank holds half the entries at the metadata's full width, ``$bits(sq_pred_meta_t)``, and the
 RAM wrapper tiles it onto ``fakeram_32x46`` macros (6.08 by 11.2 µm, 68.1 µm²), one per 46 bits.
-The 328 bits of this release take 8 macros per bank in both builds, and the count follows the
+The 358 bits of the metadata take 8 macros per bank in both builds, and the count follows the
 width (16 macros up to 368 bits, 18 up to 414). The flops added are counted by ``make synth``
 (the small build drops the metadata bits that are constant there), and their area is that of the
 ASAP7 DFFHQNx1 cell (0.29 µm²).
