@@ -47,6 +47,7 @@ module sq_bpu
     input sq_ras_act_t   restore_act_i,
     input sq_ftq_ptr_t   restore_ptr_i,
     input sq_loop_meta_t restore_loop_i,
+    input sq_vaddr_t     restore_pc_i,
     input sq_hw_t        restore_end_i,
     input logic          restore_taken_i,
     input logic          restore_empty_i,
@@ -289,14 +290,14 @@ module sq_bpu
   sq_ras_act_t s0_act;
   logic ras_top_valid;
   sq_vaddr_t ras_top;
-  sq_pred_meta_t s2_meta_q;
+  sq_pred_meta_t s2_meta;
   sq_hist_bits_t s2_bits;
   sq_ras_act_t s2_act_q;
 
   assign override_win = redirect_o.valid && (redirect_o.src == SqSrcOverride);
   assign restore = override_win || restore_valid_i;
-  assign restore_hist = (override_win || restore_from_s2_i) ? s2_meta_q.hist : restore_hist_i;
-  assign restore_ras = (override_win || restore_from_s2_i) ? s2_meta_q.ras : restore_ras_i;
+  assign restore_hist = (override_win || restore_from_s2_i) ? s2_meta.hist : restore_hist_i;
+  assign restore_ras = (override_win || restore_from_s2_i) ? s2_meta.ras : restore_ras_i;
   assign restore_bits = override_win ? s2_bits : restore_bits_i;
   assign restore_act = override_win ? s2_act_q : restore_act_i;
 
@@ -548,9 +549,12 @@ module sq_bpu
 
   // Final direction of each slot. The loop and corrector outcomes are settled for both TAGE
   // directions and confidence classes, so that TAGE's late result only selects among four.
+  logic [Halfwords-1:0] loop_hw_use;
+  logic [Halfwords-1:0] loop_hw_conf;
+  logic [Halfwords-1:0] loop_hw_dir;
+  logic [1:0] loop_ok;
   logic [1:0] loop_use;
   logic [1:0] loop_dir;
-  sq_loop_meta_t loop_meta;
   logic [1:0] tage_dir;
   logic [1:0] tage_strong;
   logic [1:0][1:0][1:0] dir_choice;
@@ -564,6 +568,11 @@ module sq_bpu
             kind: btb_resp_entry.slots[s].kind
         };
     assign btb_dir[s] = bim_valid && bim_resp_p[btb_resp_entry.slots[s].offset[HwIdxBits-1:0]];
+
+    // The loop predictor's halfword results need only a select by the slot offset here
+    assign loop_ok[s] = btb_slots[s].valid && (btb_slots[s].kind == SqCfiBranch) &&
+        ((btb_slots[s].offset & OutsideMask) == '0);
+    assign loop_dir[s] = loop_hw_dir[btb_slots[s].offset[HwIdxBits-1:0]];
 
     for (genvar d = 0; d < 2; d++) begin : g_dir
       for (genvar c = 0; c < 2; c++) begin : g_class
@@ -582,9 +591,18 @@ module sq_bpu
     assign other_dir[s] = tage_dir[s] ^ sc_invert[s];
   end
 
+  // A confident loop entry on slot 0 wins over one on slot 1
+  assign loop_use[0] = loop_ok[0] && loop_hw_use[btb_slots[0].offset[HwIdxBits-1:0]];
+  assign loop_use[1] = loop_ok[1] && loop_hw_use[btb_slots[1].offset[HwIdxBits-1:0]] &&
+      !(loop_ok[0] && loop_hw_conf[btb_slots[0].offset[HwIdxBits-1:0]]);
+
   // Loop predictor. A new entry takes the youngest allocated block, the one before S0's pointer,
-  // as its marker.
+  // as its marker. The S2 block advances unless a back-end or pre-decode redirect squashes it or
+  // names it, in which case its restore follows.
   sq_ftq_ptr_t youngest_ptr;
+  sq_loop_meta_t s2_loop_meta;
+  logic s2_phase_q;
+  logic [1:0] s2_other_dir_q;
   logic [1:0] loop_right;
   logic [1:0] loop_wrong;
   logic [1:0] loop_lost;
@@ -607,16 +625,18 @@ module sq_bpu
       .enable_i       (loop_enable_i),
       .lookup_valid_i (s1_valid_q),
       .lookup_pc_i    ({s1_pc_q, 1'b0}),
-      .lookup_slots_i (btb_slots),
-      .lookup_use_o   (loop_use),
-      .lookup_dir_o   (loop_dir),
-      .lookup_meta_o  (loop_meta),
-      .advance_valid_i(s1_valid_q && !redirect_o.valid),
-      .advance_ptr_i  ('{phase: s1_phase_q, idx: s1_idx_q}),
-      .advance_pred_i (final_pred),
+      .lookup_use_o   (loop_hw_use),
+      .lookup_conf_o  (loop_hw_conf),
+      .lookup_dir_o   (loop_hw_dir),
+      .stage_i        (s1_valid_q && !redirect_o.valid),
+      .advance_valid_i(s2_valid_q && !be_redirect_valid_i && !pd_redirect_i.valid),
+      .s2_ptr_i       ('{phase: s2_phase_q, idx: s2_idx_q}),
+      .s2_pred_i      (s2_pred_q),
+      .s2_meta_o      (s2_loop_meta),
       .restore_valid_i(restore_valid_i),
       .restore_ptr_i  (restore_ptr_i),
-      .restore_meta_i (restore_from_s2_i ? s2_meta_q.loop : restore_loop_i),
+      .restore_meta_i (restore_from_s2_i ? s2_meta.loop : restore_loop_i),
+      .restore_pc_i   (restore_pc_i),
       .restore_end_i  (restore_end_i),
       .restore_taken_i(restore_taken_i),
       .restore_empty_i(restore_empty_i),
@@ -777,8 +797,19 @@ module sq_bpu
 
   assign train_keep = (train_kind[0] != SqCfiNone) || (train_kind[1] != SqCfiNone);
 
-  // S1: metadata for the FTQ
-  sq_pred_meta_t final_meta;
+  // S1: metadata for the FTQ, all but the loop predictor's, which S2 forms
+  typedef struct packed {
+    sq_btb_meta_t  btb;
+    sq_bim_meta_t  bim;
+    sq_ubtb_meta_t ubtb;
+    sq_tage_meta_t tage;
+    sq_ind_meta_t  ind;
+    sq_sc_meta_t   sc;
+    sq_hist_cp_t   hist;
+    sq_ras_cp_t    ras;
+  } s2_meta_t;
+
+  s2_meta_t final_meta;
 
   for (genvar s = 0; s < 2; s++) begin : g_bim_resp_offset
     assign bim_resp_offset[s] = final_pred.slots[s].offset;
@@ -804,8 +835,6 @@ module sq_bpu
       final_meta.sc[s].invert = sc_invert[s];
       final_meta.sc[s].sum = sc_resp_sum[s][tage_dir[s]];
     end
-    final_meta.loop = loop_meta;
-    final_meta.loop.other_dir = loop_meta.hit && other_dir[loop_meta.slot];
     final_meta.ind = ind_resp_meta;
     final_meta.hist = s1_hist_q;
     final_meta.ras = s1_ras_q;
@@ -815,6 +844,14 @@ module sq_bpu
   // flops. They hold through a redirect, so that the restore in the next cycle can still take
   // S2's checkpoint.
   logic s2_mismatch_q;
+  s2_meta_t s2_meta_q;
+  logic [1:0] final_other_dir;
+
+  // Other predictors' direction of each slot of the final prediction, which packs a lone slot 1
+  // into slot 0
+  assign final_other_dir[0] = (final_pred.slots[0].offset == btb_slots[0].offset) ?
+      other_dir[0] : other_dir[1];
+  assign final_other_dir[1] = other_dir[1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) s2_valid_q <= 1'b0;
@@ -824,9 +861,11 @@ module sq_bpu
   always_ff @(posedge clk_i) begin
     if (s1_valid_q && !redirect_o.valid) begin
       s2_idx_q <= s1_idx_q;
+      s2_phase_q <= s1_phase_q;
       s2_pred_q <= final_pred;
       s2_next_pc_q <= final_next_pc;
       s2_meta_q <= final_meta;
+      s2_other_dir_q <= final_other_dir;
       s2_mismatch_q <= mismatch;
       s2_keep_q <= train_keep;
       s2_tag_q <= ubtb_tag({s1_pc_q, 1'b0});
@@ -842,6 +881,20 @@ module sq_bpu
 
   assign s2_bits = pred_bits(s2_pred_q.taken, s2_pred_q.end_offset, s2_pred_q.slots);
 
+  always_comb begin
+    s2_meta.btb = s2_meta_q.btb;
+    s2_meta.bim = s2_meta_q.bim;
+    s2_meta.ubtb = s2_meta_q.ubtb;
+    s2_meta.tage = s2_meta_q.tage;
+    s2_meta.ind = s2_meta_q.ind;
+    s2_meta.sc = s2_meta_q.sc;
+    s2_meta.loop = s2_loop_meta;
+    s2_meta.loop.other_dir = s2_loop_meta.hit[s2_loop_meta.slot] &&
+        s2_other_dir_q[s2_loop_meta.slot];
+    s2_meta.hist = s2_meta_q.hist;
+    s2_meta.ras = s2_meta_q.ras;
+  end
+
   // S2 outputs. A redirect naming this block keeps its write; any older one squashes it.
   assign override_valid = s2_valid_q && s2_mismatch_q;
   assign s2_valid_o = s2_valid_q && (!redirect_o.valid || (redirect_o.ftq_idx == s2_idx_q));
@@ -849,7 +902,7 @@ module sq_bpu
   assign s2_idx_o = s2_idx_q;
   assign s2_pred_o = s2_pred_q;
   assign s2_override_o = override_valid;
-  assign s2_meta_o = s2_meta_q;
+  assign s2_meta_o = s2_meta;
   assign ubtb_train = s2_valid_o && s2_mismatch_q;
 
   // Committed slots whose direction the corrector inverted, unless the loop predictor gave it.

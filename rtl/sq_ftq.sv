@@ -53,6 +53,7 @@ module sq_ftq
     output sq_ras_act_t   restore_act_o,
     output sq_ftq_ptr_t   restore_ptr_o,
     output sq_loop_meta_t restore_loop_o,
+    output sq_vaddr_t     restore_pc_o,
     output sq_hw_t        restore_end_o,
     output logic          restore_taken_o,
     output logic          restore_empty_o,
@@ -658,6 +659,10 @@ module sq_ftq
   assign restore_act_o = restore_act_q;
   assign restore_ptr_o = restore_ptr_q;
   assign restore_loop_o = restore_meta.loop;
+  assign restore_pc_o = {
+    (fits(restore_ptr_q.idx[EntryBits-1:0]) ? start_pc_q[restore_ptr_q.idx[EntryBits-1:0]] : '0),
+    1'b0
+  };
   // The redirect wrote the corrected end into the prediction array
   assign restore_pred = fits(restore_ptr_q.idx[EntryBits-1:0]) ?
       pred_q[restore_ptr_q.idx[EntryBits-1:0]] : '0;

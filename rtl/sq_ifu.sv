@@ -98,6 +98,7 @@ module sq_ifu
   sq_ras_act_t restore_act;
   sq_ftq_ptr_t restore_ptr;
   sq_loop_meta_t restore_loop;
+  sq_vaddr_t restore_pc;
   sq_hw_t restore_end;
   logic restore_taken;
   logic restore_empty;
@@ -256,6 +257,7 @@ module sq_ifu
       .restore_act_i      (restore_act),
       .restore_ptr_i      (restore_ptr),
       .restore_loop_i     (restore_loop),
+      .restore_pc_i       (restore_pc),
       .restore_end_i      (restore_end),
       .restore_taken_i    (restore_taken),
       .restore_empty_i    (restore_empty),
@@ -310,6 +312,7 @@ module sq_ifu
       .restore_act_o     (restore_act),
       .restore_ptr_o     (restore_ptr),
       .restore_loop_o    (restore_loop),
+      .restore_pc_o      (restore_pc),
       .restore_end_o     (restore_end),
       .restore_taken_o   (restore_taken),
       .restore_empty_o   (restore_empty),

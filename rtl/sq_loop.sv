@@ -1,8 +1,8 @@
-// Loop predictor. Entries in flops are matched by packet in S1 and bound to a BTB slot by their
-// offset, and a confident, in-sync entry predicts the exit when its speculative count reaches the
-// trip count. The count advances as blocks enter S2 and is put back at a redirect from the block's
-// checkpoint, which holds a confident bound entry or else the last one to advance. An entry that
-// lost track waits for its marker block to retire to be in sync again.
+// Loop predictor. Entries in flops are matched by the block PC in S1, which gives each halfword of
+// the packet its entry and prediction, and S2 binds them to the block's slots by a select on the
+// registered slot offsets. A confident, in-sync entry predicts the exit when its speculative count
+// reaches the trip count. The count advances in S2 and is put back at a redirect from the block's
+// checkpoint of two entries, and an entry that lost track waits for its marker block to retire.
 module sq_loop
   import sq_pkg::*;
 #(
@@ -12,23 +12,27 @@ module sq_loop
     input logic rst_ni,
     input logic enable_i,
 
-    // S1 lookup: block PC and the BTB slots as read
-    input  logic                 lookup_valid_i,
-    input  sq_vaddr_t            lookup_pc_i,
-    input  sq_br_slot_t   [ 1:0] lookup_slots_i,
-    output logic          [ 1:0] lookup_use_o,
-    output logic          [ 1:0] lookup_dir_o,
-    output sq_loop_meta_t        lookup_meta_o,
+    // S1 lookup by the block PC alone, one result per halfword of the packet
+    input  logic                              lookup_valid_i,
+    input  sq_vaddr_t                         lookup_pc_i,
+    output logic      [Cfg.FetchBytes/2-1:0] lookup_use_o,
+    output logic      [Cfg.FetchBytes/2-1:0] lookup_conf_o,
+    output logic      [Cfg.FetchBytes/2-1:0] lookup_dir_o,
 
-    // S1-to-S2 advance of the looked-up block
-    input logic        advance_valid_i,
-    input sq_ftq_ptr_t advance_ptr_i,
-    input sq_pred_t    advance_pred_i,
+    // S1 block moves to S2
+    input logic stage_i,
+
+    // S2 block: final prediction, advance and metadata
+    input  logic          advance_valid_i,
+    input  sq_ftq_ptr_t   s2_ptr_i,
+    input  sq_pred_t      s2_pred_i,
+    output sq_loop_meta_t s2_meta_o,
 
     // Redirect restore of block B, in the cycle the FTQ returns its checkpoint
     input logic          restore_valid_i,
     input sq_ftq_ptr_t   restore_ptr_i,
     input sq_loop_meta_t restore_meta_i,
+    input sq_vaddr_t     restore_pc_i,
     input sq_hw_t        restore_end_i,
     input logic          restore_taken_i,
     input logic          restore_empty_i,
@@ -64,11 +68,9 @@ module sq_loop
   typedef logic [LoopCountBits-1:0] count_t;
   typedef logic [SlotBits-1:0] slot_offset_t;
   typedef logic [IndexBits-1:0] index_t;
-  typedef logic [MarkIdxBits-1:0] since_t;
   typedef logic signed [UsefulBits-1:0] useful_t;
 
   localparam count_t CountMax = '1;
-  localparam since_t SinceUnknown = '1;
   localparam useful_t UsefulMax = useful_t'((1 << (UsefulBits - 1)) - 1);
   localparam useful_t UsefulMin = useful_t'(1 << (UsefulBits - 1));
   localparam useful_t UsefulReset = '1;
@@ -89,8 +91,13 @@ module sq_loop
     logic [LoopConfBits-1:0] conf;
     logic exit_seen;
     mark_t mark;
-    since_t since;
   } entry_t;
+
+  // Entry number with a valid bit, for the recent list and the checkpoint's candidates
+  typedef struct packed {
+    logic valid;
+    index_t index;
+  } pick_t;
 
   typedef enum logic [1:0] {
     StepNone,
@@ -147,6 +154,23 @@ module sq_loop
     return '0;
   endfunction
 
+  // First two of four distinct candidates, the confident ones first, each group in list order
+  function automatic pick_t [1:0] pick_two(input pick_t [3:0] candidate, input logic [3:0] conf);
+    pick_t [1:0] picked;
+    logic [1:0] taken;
+    picked = '0;
+    taken  = '0;
+    for (int group = 0; group < 2; group++) begin
+      for (int c = 0; c < 4; c++) begin
+        if (candidate[c].valid && (conf[c] == (group == 0)) && taken != 2'd2) begin
+          picked[taken[0]] = candidate[c];
+          taken = taken + 1'b1;
+        end
+      end
+    end
+    return picked;
+  endfunction
+
   // Entries
   entry_t [Entries-1:0] entry_q;
   entry_t [Entries-1:0] entry_d;
@@ -159,188 +183,227 @@ module sq_loop
   logic [Entries-1:0][LoopAgeBits-1:0] age_q;
   logic [Entries-1:0][LoopAgeBits-1:0] age_d;
 
-  // Last entry to advance, and the loop predictor's record against TAGE and the corrector
-  logic active_valid_q;
-  logic active_valid_d;
-  index_t active_index_q;
-  index_t active_index_d;
+  // Two most recently advanced entries, and the loop predictor's record against TAGE and the
+  // corrector
+  pick_t [1:0] recent_q;
+  pick_t [1:0] recent_d;
   useful_t useful_q;
   useful_t useful_d;
 
-  // S1 lookup
-  sq_hw_t lookup_start;
-  tag_t lookup_tag;
-  logic [Entries-1:0] tag_hit;
+  logic [Entries-1:0] confident;
   logic [Entries-1:0] predicts;
-  logic [Entries-1:0] predicted_dir;
-  logic [Halfwords-1:0] offset_conf;
-  logic [Halfwords-1:0] offset_use;
-  logic [Halfwords-1:0] offset_dir;
-  logic [1:0] slot_ok;
-  slot_offset_t [1:0] slot_offset;
-  logic [1:0][Entries-1:0] bound;
-  logic [1:0] slot_use;
-  logic [1:0] slot_bound;
-  logic [1:0] slot_conf;
-  index_t [1:0] slot_index;
-  logic checkpoint_valid;
-  logic checkpoint_hit;
-  logic checkpoint_slot;
-  index_t checkpoint_index;
-
-  assign lookup_start = sq_hw_t'(lookup_pc_i[PacketBits-1:1]);
-  assign lookup_tag   = packet_tag(lookup_pc_i[VaddrBits-1:PacketBits]);
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      tag_hit[i] = valid_q[i] && (entry_q[i].tag == lookup_tag);
-      predicts[i] = in_sync_q[i] && (entry_q[i].conf == ConfMax);
-      predicted_dir[i] = (entry_q[i].spec == entry_q[i].trip) ? !entry_q[i].dir : entry_q[i].dir;
+      confident[i] = entry_q[i].conf == ConfMax;
+      predicts[i]  = in_sync_q[i] && confident[i];
     end
   end
 
-  // The packet's predictions per halfword come from flops alone, so the BTB's slot offsets meet
-  // only a select here, in parallel with TAGE's tag compares
-  always_comb begin
-    for (int h = 0; h < Halfwords; h++) begin
-      offset_conf[h] = 1'b0;
-      offset_use[h] = 1'b0;
-      offset_dir[h] = 1'b0;
-      for (int i = 0; i < Entries; i++) begin
-        if (tag_hit[i] && entry_q[i].offset == slot_offset_t'(h)) begin
-          offset_conf[h] = offset_conf[h] | (entry_q[i].conf == ConfMax);
-          offset_use[h] = offset_use[h] | predicts[i];
-          offset_dir[h] = offset_dir[h] | (predicts[i] & predicted_dir[i]);
-        end
-      end
-    end
-  end
+  // S2 binding: the registered halfword results, selected by the final prediction's slots
+  logic [Halfwords-1:0] s2_hit_q;
+  logic [Halfwords-1:0] s2_conf_q;
+  logic [Halfwords-1:0] s2_avail_q;
+  logic [Halfwords-1:0] s2_dir_q;
+  index_t [Halfwords-1:0] s2_index_q;
+  logic s2_use_q;
 
-  for (genvar s = 0; s < 2; s++) begin : g_slot
-    assign slot_offset[s] = lookup_slots_i[s].offset[SlotBits-1:0];
-    assign slot_ok[s] = lookup_valid_i && lookup_slots_i[s].valid &&
-        (lookup_slots_i[s].kind == SqCfiBranch) && (lookup_slots_i[s].offset >= lookup_start) &&
-        ((lookup_slots_i[s].offset & OutsideMask) == '0);
+  logic [1:0] s2_ok;
+  slot_offset_t [1:0] s2_offset;
+  logic [1:0] own_hit;
+  index_t [1:0] own_index;
+  logic [1:0] own_conf;
+  logic [1:0] own_avail;
+  logic [1:0] own_dir;
+  logic [1:0][Entries-1:0] bound;
+  logic lead;
+
+  for (genvar p = 0; p < 2; p++) begin : g_own
+    assign s2_ok[p] = s2_pred_i.slots[p].valid && (s2_pred_i.slots[p].kind == SqCfiBranch) &&
+        ((s2_pred_i.slots[p].offset & OutsideMask) == '0);
+    assign s2_offset[p] = s2_pred_i.slots[p].offset[SlotBits-1:0];
+    assign own_hit[p] = s2_ok[p] && s2_hit_q[s2_offset[p]];
+    assign own_index[p] = s2_index_q[s2_offset[p]];
+    assign own_conf[p] = own_hit[p] && s2_conf_q[s2_offset[p]];
+    assign own_avail[p] = own_hit[p] && s2_avail_q[s2_offset[p]];
+    assign own_dir[p] = s2_dir_q[s2_offset[p]];
     for (genvar i = 0; i < Entries; i++) begin : g_bound
-      assign bound[s][i] = slot_ok[s] && tag_hit[i] && (entry_q[i].offset == slot_offset[s]);
-    end
-    assign lookup_dir_o[s] = offset_dir[slot_offset[s]];
-    assign slot_bound[s] = (bound[s] != '0);
-    assign slot_conf[s] = slot_ok[s] && offset_conf[slot_offset[s]];
-    assign slot_index[s] = first_set(bound[s]);
-  end
-
-  // A confident entry on slot 0 wins over one on slot 1
-  assign slot_use[0] = slot_ok[0] && offset_use[slot_offset[0]];
-  assign slot_use[1] = slot_ok[1] && !slot_conf[0] && offset_use[slot_offset[1]];
-  assign lookup_use_o = (enable_i && (useful_q >= 0)) ? slot_use : 2'b00;
-
-  // Checkpoint of a confident bound entry, else of the active entry, else of a bound one. A body
-  // branch that mispredicts often tends to hold a young entry of its own, and its block must
-  // still checkpoint the loop entry that advanced before it.
-  always_comb begin
-    checkpoint_valid = 1'b1;
-    checkpoint_hit = 1'b1;
-    checkpoint_slot = 1'b0;
-    checkpoint_index = slot_index[0];
-    if (slot_conf[0]) begin
-      checkpoint_slot = 1'b0;
-    end else if (slot_conf[1]) begin
-      checkpoint_slot = 1'b1;
-      checkpoint_index = slot_index[1];
-    end else if (active_valid_q) begin
-      checkpoint_index = active_index_q;
-      checkpoint_hit = (slot_bound[0] && slot_index[0] == active_index_q) ||
-          (slot_bound[1] && slot_index[1] == active_index_q);
-      checkpoint_slot = !(slot_bound[0] && slot_index[0] == active_index_q);
-    end else if (slot_bound[0]) begin
-      checkpoint_slot = 1'b0;
-    end else if (slot_bound[1]) begin
-      checkpoint_slot = 1'b1;
-      checkpoint_index = slot_index[1];
-    end else begin
-      checkpoint_valid = 1'b0;
-      checkpoint_hit = 1'b0;
+      assign bound[p][i] = own_hit[p] && (own_index[p] == index_t'(i));
     end
   end
 
-  always_comb begin
-    lookup_meta_o = '0;
-    if (checkpoint_valid) begin
-      lookup_meta_o.cp = 1'b1;
-      lookup_meta_o.entry = LoopEntryBits'(checkpoint_index);
-      lookup_meta_o.spec = entry_q[checkpoint_index].spec;
-      lookup_meta_o.in_sync = in_sync_q[checkpoint_index];
-      lookup_meta_o.exit_seen = entry_q[checkpoint_index].exit_seen;
-    end
-    if (checkpoint_hit) begin
-      lookup_meta_o.hit = 1'b1;
-      lookup_meta_o.slot = checkpoint_slot;
-      lookup_meta_o.confident = (entry_q[checkpoint_index].conf == ConfMax);
-      lookup_meta_o.avail = slot_use[checkpoint_slot];
-      lookup_meta_o.used = lookup_use_o[checkpoint_slot];
-      lookup_meta_o.dir = predicted_dir[checkpoint_index];
-    end
-  end
+  // A confident entry on slot 0 leads over one on slot 1
+  assign lead = !own_conf[0] && own_conf[1];
 
-  // Advance of the S1 block by its final prediction. A bound entry that the checkpoint does not
-  // name advances as well, because its count would otherwise miss this pass while it stays in
-  // sync. A redirect naming this block takes it out of sync through its mark.
+  // Advance of the S2 block by its final prediction
   step_e [Entries-1:0] advance_step;
   mark_t advance_mark;
 
-  assign advance_mark = mark_of(advance_ptr_i);
+  assign advance_mark = mark_of(s2_ptr_i);
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       advance_step[i] = StepNone;
       if (advance_valid_i && (bound[0][i] || bound[1][i])) begin
         advance_step[i] = block_step(
-            entry_q[i].offset, entry_q[i].dir, advance_pred_i.end_offset, advance_pred_i.taken
+            entry_q[i].offset, entry_q[i].dir, s2_pred_i.end_offset, s2_pred_i.taken
         );
       end
     end
   end
 
-  // Restore of block B: the checkpointed entry, when the checkpoint still describes it. An entry
-  // out of sync with a marker at or younger than B was allocated after B's lookup.
+  // Checkpoint: own entries, leading slot first, then the recent ones, confident ones first
+  pick_t [3:0] cp_candidate;
+  logic [3:0] cp_candidate_conf;
+  pick_t [1:0] cp_pick;
+
+  always_comb begin
+    cp_candidate[0] = '{valid: own_hit[lead] && valid_q[own_index[lead]], index: own_index[lead]};
+    cp_candidate[1] = '{
+        valid: own_hit[!lead] && valid_q[own_index[!lead]],
+        index: own_index[!lead]
+    };
+    for (int r = 0; r < 2; r++) begin
+      cp_candidate[2+r] = recent_q[r];
+      if (bound[0][recent_q[r].index] || bound[1][recent_q[r].index]) begin
+        cp_candidate[2+r].valid = 1'b0;
+      end
+    end
+    for (int c = 0; c < 4; c++) cp_candidate_conf[c] = confident[cp_candidate[c].index];
+  end
+
+  assign cp_pick = pick_two(cp_candidate, cp_candidate_conf);
+
+  always_comb begin
+    s2_meta_o = '0;
+    s2_meta_o.hit = own_hit;
+    for (int p = 0; p < 2; p++) begin
+      if (own_hit[p]) s2_meta_o.entry[p] = LoopEntryBits'(own_index[p]);
+    end
+    s2_meta_o.slot = lead;
+    s2_meta_o.confident = own_conf[lead];
+    s2_meta_o.avail = own_avail[lead];
+    s2_meta_o.used = own_avail[lead] && s2_use_q;
+    s2_meta_o.dir = own_avail[lead] && own_dir[lead];
+    for (int k = 0; k < 2; k++) begin
+      if (cp_pick[k].valid) begin
+        s2_meta_o.cp[k].valid = 1'b1;
+        s2_meta_o.cp[k].entry = LoopEntryBits'(cp_pick[k].index);
+        s2_meta_o.cp[k].spec = entry_q[cp_pick[k].index].spec;
+        s2_meta_o.cp[k].in_sync = in_sync_q[cp_pick[k].index];
+        s2_meta_o.cp[k].exit_seen = entry_q[cp_pick[k].index].exit_seen;
+      end
+    end
+  end
+
+  // S1 lookup. The direction takes this cycle's S2 advance, so that loop blocks in consecutive
+  // cycles count every iteration.
+  sq_hw_t lookup_start;
+  tag_t lookup_tag;
+  logic [Entries-1:0] tag_hit;
+  logic [Entries-1:0] forward_dir;
+  logic [Halfwords-1:0] hw_hit;
+  logic [Halfwords-1:0] hw_conf;
+  logic [Halfwords-1:0] hw_avail;
+  logic [Halfwords-1:0] hw_dir;
+  index_t [Halfwords-1:0] hw_index;
+  logic [Halfwords-1:0][Entries-1:0] hw_match;
+  logic lookup_enable;
+
+  assign lookup_start = sq_hw_t'(lookup_pc_i[PacketBits-1:1]);
+  assign lookup_tag = packet_tag(lookup_pc_i[VaddrBits-1:PacketBits]);
+  assign lookup_enable = enable_i && (useful_q >= 0);
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      count_t forward_count;
+      tag_hit[i] = valid_q[i] && (entry_q[i].tag == lookup_tag);
+      forward_count = count_step(entry_q[i].spec, advance_step[i]);
+      forward_dir[i] = (forward_count == entry_q[i].trip) ? !entry_q[i].dir : entry_q[i].dir;
+    end
+  end
+
+  always_comb begin
+    for (int h = 0; h < Halfwords; h++) begin
+      hw_index[h] = '0;
+      for (int i = 0; i < Entries; i++) begin
+        hw_match[h][i] = tag_hit[i] && (entry_q[i].offset == slot_offset_t'(h)) &&
+            (sq_hw_t'(h) >= lookup_start);
+        if (hw_match[h][i]) hw_index[h] = hw_index[h] | index_t'(i);
+      end
+      hw_hit[h]   = hw_match[h] != '0;
+      hw_conf[h]  = (hw_match[h] & confident) != '0;
+      hw_avail[h] = (hw_match[h] & predicts) != '0;
+      hw_dir[h]   = (hw_match[h] & predicts & forward_dir) != '0;
+    end
+  end
+
+  assign lookup_use_o  = lookup_enable ? hw_avail : '0;
+  assign lookup_conf_o = hw_conf;
+  assign lookup_dir_o  = hw_dir;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_hit_q   <= '0;
+      s2_conf_q  <= '0;
+      s2_avail_q <= '0;
+      s2_use_q   <= 1'b0;
+    end else if (stage_i) begin
+      s2_hit_q   <= hw_hit;
+      s2_conf_q  <= hw_conf;
+      s2_avail_q <= hw_avail;
+      s2_use_q   <= lookup_enable;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_i) begin
+      s2_index_q <= hw_index;
+      s2_dir_q   <= hw_dir;
+    end
+  end
+
+  // Restore of block B. Its step reaches its own entries and the entry of the branch at the
+  // redirect's offset, found by address.
   mark_t restore_mark;
-  index_t restore_index;
-  logic restore_stale;
-  logic restore_found;
-  logic restore_sync;
-  logic restore_keep;
-  logic restore_rebase;
-  count_t restore_count;
-  step_e restore_step;
+  tag_t restore_tag;
+  logic [Entries-1:0] restore_saved;
+  logic [Entries-1:0] restore_stepped;
+  count_t [Entries-1:0] restore_spec;
+  step_e [Entries-1:0] restore_step;
   logic [Entries-1:0] desync;
 
   assign restore_mark = mark_of(restore_ptr_i);
-  assign restore_index = restore_meta_i.entry[IndexBits-1:0];
-  assign restore_stale = !valid_q[restore_index] || (!in_sync_q[restore_index] &&
-      mark_live_q[restore_index] && !younger(restore_mark, entry_q[restore_index].mark));
-  assign restore_found = restore_valid_i && restore_meta_i.cp && !restore_stale;
-  assign restore_sync = restore_found && restore_meta_i.in_sync;
-  assign restore_keep = restore_found && !restore_meta_i.in_sync && !in_sync_q[restore_index];
-  assign restore_rebase = restore_found && !restore_meta_i.in_sync && in_sync_q[restore_index] &&
-      (restore_meta_i.exit_seen || entry_q[restore_index].since != SinceUnknown);
+  assign restore_tag  = packet_tag(restore_pc_i[VaddrBits-1:PacketBits]);
 
-  // An out-of-sync checkpoint of an entry that has resynced since counts from the marker that
-  // the resync retired, so the committed count of that moment is added back
-  assign restore_count = (restore_rebase && !restore_meta_i.exit_seen) ? count_add(
-      entry_q[restore_index].committed - count_t'(entry_q[restore_index].since),
-      restore_meta_i.spec
-  ) : restore_meta_i.spec;
-  assign restore_step = (restore_meta_i.hit && !restore_empty_i) ? block_step(
-      entry_q[restore_index].offset,
-      entry_q[restore_index].dir,
-      restore_end_i,
-      restore_taken_i
-  ) : StepNone;
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      restore_saved[i] = 1'b0;
+      restore_spec[i]  = restore_meta_i.cp[1].spec;
+      for (int k = 1; k >= 0; k--) begin
+        if (restore_meta_i.cp[k].valid && restore_meta_i.cp[k].in_sync &&
+            restore_meta_i.cp[k].entry[IndexBits-1:0] == index_t'(i)) begin
+          restore_saved[i] = 1'b1;
+          restore_spec[i]  = restore_meta_i.cp[k].spec;
+        end
+      end
+      restore_stepped[i] = valid_q[i] && (entry_q[i].tag == restore_tag) &&
+          (sq_hw_t'(entry_q[i].offset) == restore_end_i);
+      for (int p = 0; p < 2; p++) begin
+        if (restore_meta_i.hit[p] && restore_meta_i.entry[p][IndexBits-1:0] == index_t'(i)) begin
+          restore_stepped[i] = 1'b1;
+        end
+      end
+      restore_step[i] = (restore_stepped[i] && !restore_empty_i) ? block_step(
+          entry_q[i].offset, entry_q[i].dir, restore_end_i, restore_taken_i
+      ) : StepNone;
+    end
+  end
 
   // Commit training of the retiring block's executed conditional branches
   tag_t update_tag;
   sq_loop_meta_t update_meta;
+  index_t update_entry;
   mark_t retire_mark;
   logic [1:0] executed;
   sq_br_slot_t loop_slot;
@@ -360,8 +423,9 @@ module sq_loop
   index_t alloc_index;
   logic youngest_retires;
 
-  assign update_tag  = packet_tag(update_i.pc[VaddrBits-1:PacketBits]);
+  assign update_tag = packet_tag(update_i.pc[VaddrBits-1:PacketBits]);
   assign update_meta = update_i.meta.loop;
+  assign update_entry = update_meta.entry[update_meta.slot][IndexBits-1:0];
   assign retire_mark = mark_of(retire_ptr_i);
 
   for (genvar c = 0; c < 2; c++) begin : g_branch
@@ -381,28 +445,28 @@ module sq_loop
         (tage_taken[c] != update_i.br_taken[c]);
 
     // The branch that the block's loop prediction belongs to
-    assign loop_branch[c] = executed[c] && update_meta.hit && loop_slot.valid &&
+    assign loop_branch[c] = executed[c] && update_meta.hit[update_meta.slot] && loop_slot.valid &&
         (loop_slot.offset == update_i.pd.cfi[c].offset);
 
     assign perf_right_o[c] = loop_branch[c] && update_meta.used &&
         (update_meta.dir == update_i.br_taken[c]);
     assign perf_wrong_o[c] = loop_branch[c] && update_meta.used &&
         (update_meta.dir != update_i.br_taken[c]);
-    assign perf_lost_o[c] = loop_branch[c] && update_meta.confident && !update_meta.in_sync;
+    assign perf_lost_o[c] = loop_branch[c] && update_meta.confident && !update_meta.avail;
   end
 
   assign trained = train_hit[0] | train_hit[1];
 
-  // Prediction's branch, named by the packet and the bound slot's offset. The entry may have been
-  // freed or taken by another branch while the block was in flight, and is charged only while it
-  // still holds this branch.
+  // Prediction's branch, named by the packet and the leading slot's offset. The entry may have
+  // been freed or taken by another branch while the block was in flight, and is charged only
+  // while it still holds this branch.
   assign loop_slot = update_i.pred_slots[update_meta.slot];
   assign loop_outcome = loop_branch[0] ? update_i.br_taken[0] : update_i.br_taken[1];
-  assign loop_held = (loop_branch[0] && train_hit[0][update_meta.entry[IndexBits-1:0]]) ||
-      (loop_branch[1] && train_hit[1][update_meta.entry[IndexBits-1:0]]);
+  assign loop_held = (loop_branch[0] && train_hit[0][update_entry]) ||
+      (loop_branch[1] && train_hit[1][update_entry]);
 
   // Usefulness moves only where the loop and the other predictors disagreed. The BPU fills in the
-  // other predictors' direction of the bound slot.
+  // other predictors' direction of the leading slot.
   assign useful_train = update_meta.avail && (loop_branch != 2'b00) &&
       (update_meta.dir != update_meta.other_dir);
   assign useful_right = update_meta.dir == loop_outcome;
@@ -454,15 +518,12 @@ module sq_loop
 
       // Restore
       if (restore_valid_i && valid) begin
-        if ((restore_sync || restore_rebase) && index_t'(i) == restore_index) begin
-          entry.spec = count_step(restore_count, restore_step);
+        if (restore_saved[i]) begin
+          entry.spec = count_step(restore_spec[i], restore_step[i]);
           entry.mark = restore_mark;
           entry.exit_seen = 1'b0;
           in_sync = 1'b1;
           mark_live = 1'b1;
-        end else if (restore_keep && index_t'(i) == restore_index) begin
-          entry.spec = count_step(restore_meta_i.spec, restore_step);
-          entry.exit_seen = restore_meta_i.exit_seen || (restore_step == StepExit);
         end else if (!in_sync || (mark_live && !younger(restore_mark, entry.mark))) begin
           desync[i] = in_sync;
           entry.spec = '0;
@@ -470,20 +531,19 @@ module sq_loop
           entry.exit_seen = 1'b0;
           in_sync = 1'b0;
           mark_live = 1'b1;
+        end else begin
+          entry.spec = count_step(entry.spec, restore_step[i]);
         end
       end
 
       // Training
       if (trained[i]) begin
         outcome = train_hit[0][i] ? update_i.br_taken[0] : update_i.br_taken[1];
-        predicted = loop_held && update_meta.avail &&
-            (update_meta.entry[IndexBits-1:0] == index_t'(i));
+        predicted = loop_held && update_meta.avail && (update_entry == index_t'(i));
         if (outcome == entry.dir) begin
           if (entry.committed == CountMax) valid = 1'b0;
           else entry.committed = entry.committed + 1'b1;
-          if (entry.since != SinceUnknown) entry.since = entry.since + 1'b1;
         end else begin
-          entry.since = SinceUnknown;
           if (entry.committed == '0) begin
             valid = 1'b0;
           end else if (entry.committed == entry.trip) begin
@@ -511,7 +571,6 @@ module sq_loop
         mark_live = 1'b0;
         if (!in_sync) begin
           if (!entry.exit_seen) entry.spec = count_add(entry.committed, entry.spec);
-          entry.since = '0;
           entry.exit_seen = 1'b0;
           entry.mark = mark_of(youngest_ptr_i);
           in_sync = 1'b1;
@@ -535,7 +594,6 @@ module sq_loop
         entry.conf = '0;
         entry.exit_seen = 1'b0;
         entry.mark = mark_of(youngest_ptr_i);
-        entry.since = SinceUnknown;
         age = AgeMax;
         in_sync = youngest_retires;
         mark_live = !youngest_retires;
@@ -567,36 +625,57 @@ module sq_loop
 
   assign perf_desync_o = (LoopEntryBits + 1)'($countones(desync));
 
-  // Active entry: the restored checkpoint's, then the advance of the block's checkpointed entry
-  // over that of the other
-  logic [Entries-1:0] advanced_lead;
-  logic [Entries-1:0] advanced_first;
-
-  assign advanced_lead = checkpoint_hit ? (advanced & bound[checkpoint_slot]) : '0;
-  assign advanced_first = (advanced_lead != '0) ? advanced_lead : advanced;
+  // Recent entries: the restored records at a restore, else the advanced entries ahead of the old
+  // list, confident ones first. A freed or allocated entry leaves the list.
+  pick_t [3:0] recent_candidate;
+  logic [3:0] recent_candidate_conf;
+  pick_t [1:0] restored;
 
   always_comb begin
-    active_valid_d = active_valid_q;
-    active_index_d = active_index_q;
-    if (restore_valid_i) begin
-      active_valid_d = restore_found;
-      active_index_d = restore_index;
+    recent_candidate[0] = '{valid: own_hit[lead] && advanced[own_index[lead]], index: own_index[lead]};
+    recent_candidate[1] = '{
+        valid: own_hit[!lead] && advanced[own_index[!lead]],
+        index: own_index[!lead]
+    };
+    for (int r = 0; r < 2; r++) begin
+      recent_candidate[2+r] = recent_q[r];
+      if ((recent_candidate[0].valid && recent_candidate[0].index == recent_q[r].index) ||
+          (recent_candidate[1].valid && recent_candidate[1].index == recent_q[r].index)) begin
+        recent_candidate[2+r].valid = 1'b0;
+      end
     end
-    if (freed[active_index_d] || (alloc_valid && alloc_index == active_index_d)) begin
-      active_valid_d = 1'b0;
+    for (int c = 0; c < 4; c++) recent_candidate_conf[c] = confident[recent_candidate[c].index];
+  end
+
+  always_comb begin
+    restored = '0;
+    for (int k = 1; k >= 0; k--) begin
+      if (restore_meta_i.cp[k].valid && restore_meta_i.cp[k].in_sync &&
+          valid_q[restore_meta_i.cp[k].entry[IndexBits-1:0]]) begin
+        restored[1] = restored[0];
+        restored[0] = '{valid: 1'b1, index: restore_meta_i.cp[k].entry[IndexBits-1:0]};
+      end
     end
-    if (advanced != '0) begin
-      active_valid_d = 1'b1;
-      active_index_d = first_set(advanced_first);
+  end
+
+  always_comb begin
+    recent_d = recent_q;
+    if (restore_valid_i) recent_d = restored;
+    else if (advanced != '0) recent_d = pick_two(recent_candidate, recent_candidate_conf);
+    for (int r = 0; r < 2; r++) begin
+      if (freed[recent_d[r].index] || (alloc_valid && alloc_index == recent_d[r].index)) begin
+        recent_d[r].valid = 1'b0;
+      end
     end
   end
 
   // The rest of the update and of the prediction belongs to other predictors
   logic unused_inputs;
-  assign unused_inputs = ^{lookup_pc_i[0], advance_pred_i.slots, advance_pred_i.behind_taken,
-                           advance_pred_i.behind_offset, restore_meta_i.slot,
+  assign unused_inputs = ^{lookup_pc_i[0], restore_pc_i[PacketBits-1:0], s2_pred_i.behind_taken,
+                           s2_pred_i.behind_offset, restore_meta_i.slot,
                            restore_meta_i.confident, restore_meta_i.avail, restore_meta_i.used,
                            restore_meta_i.dir, restore_meta_i.other_dir,
+                           restore_meta_i.cp[0].exit_seen, restore_meta_i.cp[1].exit_seen,
                            update_i.pd.third, update_i.pd.cfi[0].target_lo,
                            update_i.pd.cfi[0].carry, update_i.pd.cfi[1].target_lo,
                            update_i.pd.cfi[1].carry, update_i.taken, update_i.target,
@@ -604,7 +683,7 @@ module sq_loop
                            update_i.pred_slots[1].kind, update_i.meta.btb, update_i.meta.bim,
                            update_i.meta.ubtb, update_i.meta.ind, update_i.meta.sc,
                            update_i.meta.hist, update_i.meta.ras, update_meta.cp,
-                           update_meta.spec, update_meta.exit_seen};
+                           update_meta.entry, update_meta.hit};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -612,16 +691,14 @@ module sq_loop
       in_sync_q <= '0;
       mark_live_q <= '0;
       age_q <= '0;
-      active_valid_q <= 1'b0;
-      active_index_q <= '0;
+      recent_q <= '0;
       useful_q <= UsefulReset;
     end else begin
       valid_q <= valid_d;
       in_sync_q <= in_sync_d;
       mark_live_q <= mark_live_d;
       age_q <= age_d;
-      active_valid_q <= active_valid_d;
-      active_index_q <= active_index_d;
+      recent_q <= recent_d;
       useful_q <= useful_d;
     end
   end
@@ -637,45 +714,66 @@ module sq_loop
 
   a_controls_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {lookup_valid_i, advance_valid_i, restore_valid_i, retire_valid_i, update_i.valid}
+      {lookup_valid_i, stage_i, advance_valid_i, restore_valid_i, retire_valid_i, update_i.valid}
   ))
   else $error("sq_loop: unknown control input");
 
   a_lookup_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_valid_i |-> !$isunknown(
-      {lookup_use_o, lookup_meta_o.hit}
+      {lookup_use_o, lookup_conf_o, lookup_dir_o}
   ))
   else $error("sq_loop: unknown lookup result");
 
-  a_advance_looked_up :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) advance_valid_i |-> lookup_valid_i)
-  else $error("sq_loop: advance without a lookup");
+  a_stage_looked_up :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_i |-> lookup_valid_i)
+  else $error("sq_loop: a block moved to S2 without a lookup");
+
+  // Every block spends exactly one cycle in S2, so an advance follows its own lookup
+  a_advance_staged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) advance_valid_i |-> $past(stage_i))
+  else $error("sq_loop: advance of a block that was not looked up in the cycle before");
 
   a_restore_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) restore_valid_i |-> !advance_valid_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      restore_valid_i |-> !advance_valid_i && !stage_i)
   else $error("sq_loop: a restore meets an advance");
 
   a_update_retires :
   assert property (@(posedge clk_i) disable iff (!rst_ni) update_i.valid |-> retire_valid_i)
   else $error("sq_loop: commit update without its retirement");
 
-  a_use_bound :
+  a_use_predicts :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lookup_use_o != 2'b00 |-> $onehot(lookup_use_o) && lookup_meta_o.hit && enable_i &&
-      (useful_q >= 0) && lookup_meta_o.avail && lookup_meta_o.in_sync &&
-      lookup_meta_o.confident &&
-      lookup_use_o[lookup_meta_o.slot] && lookup_dir_o[lookup_meta_o.slot] == lookup_meta_o.dir)
-  else $error("sq_loop: prediction without a confident, in-sync bound entry");
+      (lookup_use_o & ~(hw_conf & hw_hit)) == '0 && (lookup_use_o == '0 || lookup_enable))
+  else $error("sq_loop: prediction without a confident entry");
+
+  a_meta_used_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      advance_valid_i && s2_meta_o.used |-> s2_meta_o.hit[s2_meta_o.slot] &&
+      s2_meta_o.confident && s2_meta_o.avail && s2_use_q)
+  else $error("sq_loop: metadata uses a prediction without a confident, in-sync bound entry");
+
+  a_slots_distinct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (bound[0] & bound[1]) == '0)
+  else $error("sq_loop: both slots bound to one entry");
+
+  a_checkpoint_distinct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_meta_o.cp[0].valid && s2_meta_o.cp[1].valid |->
+      s2_meta_o.cp[0].entry != s2_meta_o.cp[1].entry)
+  else $error("sq_loop: the checkpoint holds one entry twice");
+
+  // A confident own entry is never left out for a recent one that is not
+  a_checkpoint_own_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cp_candidate[0].valid && cp_candidate_conf[0] |->
+      s2_meta_o.cp[0].valid && s2_meta_o.cp[0].entry == LoopEntryBits'(cp_candidate[0].index))
+  else $error("sq_loop: the leading confident entry is not first in the checkpoint");
 
   a_out_of_sync_marked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (valid_q & ~in_sync_q & ~mark_live_q) == '0)
   else $error("sq_loop: an out-of-sync entry has no live marker");
-
-  a_active_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      active_valid_q |-> valid_q[active_index_q])
-  else $error("sq_loop: the active entry is free");
 
   a_one_loop_event :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
@@ -687,6 +785,24 @@ module sq_loop
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       perf_desync_o != '0 |-> restore_valid_i)
   else $error("sq_loop: entries left sync without a restore");
+
+  for (genvar r = 0; r < 2; r++) begin : g_recent_check
+    a_recent_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        recent_q[r].valid |-> valid_q[recent_q[r].index])
+    else $error("sq_loop: recent entry %0d is free", r);
+  end
+
+  a_recent_distinct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      recent_q[0].valid && recent_q[1].valid |-> recent_q[0].index != recent_q[1].index)
+  else $error("sq_loop: the recent list holds one entry twice");
+
+  for (genvar h = 0; h < Halfwords; h++) begin : g_halfword_check
+    a_one_entry_per_halfword :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(hw_match[h]))
+    else $error("sq_loop: two entries match halfword %0d", h);
+  end
 
   for (genvar i = 0; i < Entries; i++) begin : g_entry_check
     // A resync with younger blocks in flight keeps a live mark, so that their restore is seen
@@ -700,7 +816,7 @@ module sq_loop
     a_age_rise_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         valid_q[i] && valid_d[i] && age_q[i] != AgeMax && age_d[i] == age_q[i] + 1'b1 |->
-        loop_held && update_meta.entry[IndexBits-1:0] == index_t'(i))
+        loop_held && update_entry == index_t'(i))
     else $error("sq_loop: entry %0d aged by a prediction of another branch", i);
 
     a_free_entry_young :
@@ -713,18 +829,32 @@ module sq_loop
         retire_valid_i && valid_q[i] && mark_live_q[i] |->
         !younger(retire_mark, entry_q[i].mark))
     else $error("sq_loop: entry %0d kept a marker older than the retiring block", i);
-  end
 
-  for (genvar s = 0; s < 2; s++) begin : g_slot_check
-    a_one_entry_per_branch :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(bound[s]))
-    else $error("sq_loop: two entries bound to slot %0d", s);
-  end
+    // S2's select gives what a compare of the registered slot offsets with the entries that
+    // matched the packet in S1 gives, for an entry that nothing wrote in between
+    for (genvar p = 0; p < 2; p++) begin : g_select_check
+      a_select_is_compare :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          advance_valid_i && s2_ok[p] && $past(valid_q[i] && valid_d[i]) &&
+          !$past(alloc_valid && alloc_index == index_t'(i)) |->
+          bound[p][i] == ($past(
+              tag_hit[i] && (sq_hw_t'(entry_q[i].offset) >= lookup_start)
+          ) && (entry_q[i].offset == s2_offset[p])))
+      else $error("sq_loop: slot %0d select differs from the compare for entry %0d", p, i);
+    end
 
-  for (genvar c = 0; c < 2; c++) begin : g_branch_check
-    a_one_entry_trained :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(train_hit[c]))
-    else $error("sq_loop: two entries hold branch %0d", c);
+    // A restore puts every entry saved in sync back in sync, with B as its mark
+    a_restore_saved_in_sync :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        restore_valid_i && valid_q[i] && restore_saved[i] |=>
+        !valid_q[i] || in_sync_q[i] || $past(alloc_valid && alloc_index == index_t'(i)))
+    else $error("sq_loop: entry %0d saved in sync left out of sync by its restore", i);
+
+    // Every restart of the count at a restore clears exit-seen
+    a_restore_restart_clears :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        restore_valid_i && valid_q[i] && !in_sync_d[i] |-> !entry_d[i].exit_seen)
+    else $error("sq_loop: entry %0d restarted its count with exit-seen set", i);
   end
 
 endmodule

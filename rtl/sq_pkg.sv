@@ -418,21 +418,27 @@ package sq_pkg;
 
   typedef sq_sc_slot_meta_t [1:0] sq_sc_meta_t;
 
-  // Loop predictor: checkpoint of the bound or active entry before the block, and the bound
-  // entry's prediction
+  // Loop predictor: one checkpointed entry as it was before the block
   typedef struct packed {
-    logic cp;
-    logic hit;
-    logic slot;
+    logic valid;
     logic [LoopEntryBits-1:0] entry;
     logic [LoopCountBits-1:0] spec;
     logic in_sync;
     logic exit_seen;
+  } sq_loop_cp_t;
+
+  // Loop predictor: entry of each conditional slot, the leading slot's prediction, and the
+  // checkpoint of two entries
+  typedef struct packed {
+    logic [1:0] hit;
+    logic [1:0][LoopEntryBits-1:0] entry;
+    logic slot;
     logic confident;
     logic avail;
     logic used;
     logic dir;
     logic other_dir;
+    sq_loop_cp_t [1:0] cp;
   } sq_loop_meta_t;
 
   typedef struct packed {

@@ -99,6 +99,7 @@ module tb;
       .restore_act_i      (restore_act),
       .restore_ptr_i      (restore_ptr),
       .restore_loop_i     (restore_loop),
+      .restore_pc_i       ('0),
       .restore_end_i      (sq_hw_t'(Halfwords - 1)),
       .restore_taken_i    (1'b0),
       .restore_empty_i    (1'b0),
@@ -1072,7 +1073,7 @@ module tb;
       update.taken = 1'b1;
       update.end_offset = sq_hw_t'(6);
       if (used_slot < 2) begin
-        update.meta.loop.hit = 1'b1;
+        update.meta.loop.hit[used_slot[0]] = 1'b1;
         update.meta.loop.slot = used_slot[0];
         update.meta.loop.avail = 1'b1;
         update.meta.loop.used = 1'b1;
