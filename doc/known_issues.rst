@@ -81,13 +81,16 @@ targets below has had two rounds of work, and the figures are the best measured.
   visit to a history pattern, and a TAGE with unbounded tables of the same lengths over the same
   base, updated at once, still mispredicts 44 times against a limit of 40.6. The alternatives
   studied in the reference model are listed in the specification's direction-predictor section.
-- Setup at the slow corner in the large build's layout (``make pnr``) is missed by 15.4 ps on this
-  RTL, after three layouts in this round (best figure; the small build passes with +260.0 ps). The
-  worst path runs from the row select of a BTB SRAM bank, through the way's tag compare and the hit,
-  into the loop predictor's binding and its active-entry index (``u_bpu.u_loop.active_index_q``), so
-  S1's SRAM read and the loop predictor's S1 work share one cycle. Registering the BTB's slot
-  offsets before the loop predictor binds them, or taking the active index from S2's flops, would
-  take that path apart. This has not been done. The same layout has 0 unrouted nets, 0 router DRC
+- Setup at the slow corner in the large build's layout (``make pnr``) was missed by 15.4 ps on the
+  RTL before the loop predictor's binding moved to S2, after three layouts in this round (best
+  figure; the small build passed with +260.0 ps). The worst path ran from the row select of a BTB
+  SRAM bank, through the way's tag compare and the hit, into the loop predictor's binding and its
+  active-entry index, so S1's SRAM read and the loop predictor's S1 work shared one cycle. The loop
+  predictor now matches the packet by the S1 PC alone and binds in S2 from registered halfword
+  results and S2's slot offsets. In ``make synth`` of this RTL the static timer finds no path from a
+  BTB macro to a loop predictor flop, the worst path into the loop predictor starts at S2's
+  prediction register (+262.7 ps), and the worst paths of both builds lie elsewhere. No layout has
+  been made of this RTL, so the figure above stays open until one is. That layout had 0 unrouted nets, 0 router DRC
   markers, hold slack of +52.0 ps at WC and +45.4 ps at BC, and its routed netlist is proved equal to the
   RTL. The first layout of this
   round, on the RTL as the round began, missed by 67.2 ps from ``redirect_valid_i`` to the
@@ -111,13 +114,17 @@ targets below has had two rounds of work, and the figures are the best measured.
   in the small build; the design uses 1,537 bits plus 49 for S2's return-stack action. The build's
   total stays under its 24 Kbit limit.
 
-- The loop predictor and the statistical corrector add 2,949 flops to the large build (loop
-  predictor 2,218, corrector 374, the six counters of the register block 290, BPU and FTQ
-  registers 67) against a cap of 3,072, and 1,768 to the small build (loop predictor 1,065,
-  corrector 350, register block 290, BPU and FTQ 72, the rest 9 fewer) against 2,048. These come
+- The loop predictor and the statistical corrector add 2,915 flops to the large build (loop
+  predictor 2,177, corrector 374, the six counters of the register block 290, BPU and FTQ
+  registers 74) against a cap of 3,072, and 1,768 to the small build (loop predictor 1,055,
+  corrector 350, register block 290, BPU and FTQ 79, the rest 6 fewer) against 2,048. These come
   from ``make synth`` of the RTL with the two added against the RTL of release 1.0, before this
-  round's FTQ and false-hit changes, so the large build has 123 bits to spare. The corrector's
-  update queues hold two entries, not four, to stay inside the cap.
+  round's FTQ and false-hit changes, so the large build has 157 bits to spare. The S2 binding and
+  the checkpoint of two entries took 34 flops off the large build's figure and left the small
+  build's unchanged: the halfword results registered for S2 (144 and 64 bits) replace the loop
+  metadata in S2's register and the ``since`` counts of the entries, and the FTQ's parked metadata
+  grew by 30 bits. The corrector's update queues hold two entries, not four, to stay inside the
+  cap.
 
 Weaknesses
 ----------
@@ -126,14 +133,12 @@ Weaknesses
   not advanced. An in-sync entry with no advance in flight takes its committed count again, which
   repairs that, but an entry with advances in flight keeps the wrong count until then (14 of about
   3,800 loop predictions in one ``recurse`` run before the repair was added).
-- The loop predictor's specification leaves some cases open, and the unit testbench's model
-  accepts either reading there and counts which one the design takes: which entry becomes the
-  active one when two entries advance and the checkpoint holds a third (the design takes slot 1's
-  entry, 99 and 158 times in the large and small unit runs), whether an entry bound at its own
-  marker block becomes active (the design makes it active, once and 3 times), what a restore does
-  with the active entry for a stale checkpoint or a failed rebase, and whether a resync's count
-  saturates at 1023. The interface document says that a disabled predictor reports no hit, and the
-  loop section says that its enable stops predictions only.
+- The loop unit testbench still drives the loop predictor's port list from before the S2 binding
+  and the checkpoint of two entries, so its rows do not build until its model follows the
+  specification's loop section. Until then the loop predictor is tested by the BPU unit rows and
+  the top-level loop rows alone. The resync saturates its count at 1023, which the specification
+  now states. The interface document says that a disabled predictor reports no hit, and the loop
+  section says that its enable stops predictions only.
 - The update-queue instance and the per-bank port multiplexing of the prediction read, the issued
   update and the reset sweep are written out in each of the five predictor table units
   (``sq_bim``, ``sq_btb``, ``sq_tage_table``, ``sq_ind_table``, ``sq_sc_table``). One banked-array

@@ -394,7 +394,9 @@ hit. Every other entry has no step.
 - Every other entry stays in sync and advances ``spec`` by its step. This is how a mispredicted
   loop branch in a block that missed the BTB gets its corrected outcome.
 
-``recent`` then holds the restored records' entries, in record order. Comparing FTQ indices with
+When the redirect names the block in S2, which did not advance, its loop metadata is formed again
+in the restore cycle from the registered halfword results and the table. ``recent`` then holds the
+restored records' entries, in record order. Comparing FTQ indices with
 their wrap bits, index ``x`` is younger than ``y`` when their wrap bits are equal and ``x > y``, or
 differ and ``x < y``.
 

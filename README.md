@@ -70,7 +70,8 @@ builds too, and accuracy is now scored at the design's update timing (below). No
 hang is known. `doc/known_issues.rst` lists what is still missed or open: conditional MPKI within
 5 % of the reference model on seven programs, 0.7 times the gshare on `threebr` and `bankloop`
 (which the reference model misses too), delivery on `uop_quiet`, and setup at the slow corner in
-the large build's layout, which misses by 15.4 ps on one path from the BTB into the loop predictor.
+the large build's layout, which missed by 15.4 ps on one path from the BTB into the loop predictor.
+The loop predictor now binds its entries in S2, and the layout has not been repeated since.
 
 ## Measured results
 
@@ -79,12 +80,12 @@ Figures come from the `MEASURE` lines of `make test`, from `make synth`, `make p
 
 | figure | large | small | limit | measured by |
 |---|---|---|---|---|
-| flops outside SRAM macros | 32.8 Kbit (33,537 bits) | 19.5 Kbit (19,969 bits) | 48 / 24 Kbit | `make synth` |
-| flops that the loop predictor and corrector add | 2,949 bits | 1,768 bits | 3,072 / 2,048 bits | `make synth` |
+| flops outside SRAM macros | 32.7 Kbit (33,503 bits) | 19.5 Kbit (19,969 bits) | 48 / 24 Kbit | `make synth` |
+| flops that the loop predictor and corrector add | 2,915 bits | 1,768 bits | 3,072 / 2,048 bits | `make synth` |
 | SRAM macros from synthesis: count, area | 502, 59,396.7 µm² | 290, 26,427.8 µm² | none | `make synth` |
-| standard-cell area from synthesis | 43,865.7 µm² | 22,820.3 µm² | none | `make synth` |
-| setup slack at 2.5 ns, slow corner (synthesis estimate) | +5 ps | +36 ps | 0 | `make synth` |
-| setup slack at 2.5 ns, slow corner (static timing of the synthesized netlist, ideal clock and wires) | +162.6 ps | +94.9 ps | 0 | `make synth` |
+| standard-cell area from synthesis | 44,762.2 µm² | 23,103.1 µm² | none | `make synth` |
+| setup slack at 2.5 ns, slow corner (synthesis estimate) | +11 ps | +10 ps | 0 | `make synth` |
+| setup slack at 2.5 ns, slow corner (static timing of the synthesized netlist, ideal clock and wires) | +217.3 ps | +214.5 ps | 0 | `make synth` |
 | layout, whole build: worst setup slack WC / BC | -15.4 / +517.8 ps | +260.0 / +647.8 ps | 0 | `make pnr` |
 | layout: worst hold slack WC / BC | +52.0 / +45.4 ps | +31.6 / +46.5 ps | 0 | `make pnr` |
 | layout: unrouted nets, router DRC violations | 0, 0 | 0, 0 | 0 | `make pnr` |
@@ -101,12 +102,11 @@ Figures come from the `MEASURE` lines of `make test`, from `make synth`, `make p
 | demand misses per 1,000 instructions, `bigloop`, prefetch on / off | 111.4 / 247.2 | 79.8 / 263.3 | none | `make test` |
 | bimodal update drops, `bankloop` rows | 0 of 42,009 | 0 of 49,506 | 0 | `make test` |
 
-The layout figures come from `make pnr` of this RTL. The small build's routed netlist is proved
-equal to it. For the large build the proof was run on the RTL before its last change, which takes
-S2's occupancy from the BPU's own flop instead of a copy of two BPU flops in the core; both RTLs
-gave byte-identical synthesized and routed netlists. The flop, area and timing figures of
-`make synth` and the gate-level rows of `make gate` come from that RTL before the last change. The line for the loop predictor and corrector
-compares the RTL with the two added against release 1.0's (see the known issues).
+The flop, area and timing figures of `make synth` come from this RTL. The layout figures of
+`make pnr`, their equivalence proofs and the gate-level rows of `make gate` come from the RTL
+before the loop predictor's binding moved to S2 and its checkpoint grew to two entries. The line
+for the loop predictor and corrector compares the RTL with the two added against release 1.0's
+(see the known issues).
 
 The area figures of synthesis are Liberty areas of the synthesized netlist. `make synth` prints the
 SRAM macros by name with their count and area, and the standard-cell area in total and per unit.
@@ -133,29 +133,29 @@ which then holds the buffers of timing repair and of the clock tree (the results
 
 | unit | large: standard-cell area, flops | small: standard-cell area, flops |
 |---|---|---|
-| `u_bpu` | 2,319.8 µm², 1,014 | 1,471.6 µm², 825 |
-| `u_bpu.u_bim` | 1,045.1 µm², 707 | 694.2 µm², 436 |
-| `u_bpu.u_btb` | 1,315.9 µm², 436 | 1,097.5 µm², 393 |
-| `u_bpu.u_hist` | 2,661.7 µm², 1,232 | 615.4 µm², 392 |
-| `u_bpu.u_ind` | 1,141.8 µm², 594 | 1,000.0 µm², 579 |
-| `u_bpu.u_loop` | 2,874.7 µm², 2,218 | 1,285.3 µm², 1,065 |
-| `u_bpu.u_ras` | 1,013.7 µm², 1,515 | 524.8 µm², 761 |
-| `u_bpu.u_sc` | 875.2 µm², 374 | 868.8 µm², 350 |
-| `u_bpu.u_tage` | 4,002.6 µm², 1,417 | 2,546.5 µm², 943 |
-| `u_bpu.u_ubtb` | 1,568.3 µm², 2,565 | 640.7 µm², 996 |
-| `u_decode` | 807.5 µm², 379 | 323.5 µm², 186 |
-| `u_f2_reg` | 601.3 µm², 434 | 289.4 µm², 303 |
-| `u_fetch` | 1,536.6 µm², 321 | 1,028.1 µm², 315 |
-| `u_fetch.u_icache` | 1,177.2 µm², 1,418 | 772.2 µm², 897 |
-| `u_fetch.u_itlb` | 1,606.1 µm², 3,478 | 808.8 µm², 1,781 |
-| `u_fetch.u_uopc` | 2,671.2 µm², 3,320 | 1,596.8 µm², 2,064 |
-| `u_ftq` | 4,306.9 µm², 7,014 | 2,908.3 µm², 4,562 |
-| `u_ifu` | 267.1 µm², 62 | 203.9 µm², 62 |
-| `u_pd_align.u_align` | 137.6 µm², 297 | 76.8 µm², 161 |
-| `u_pd_align.u_predecode` | 98.4 µm², 141 | 99.6 µm², 143 |
-| `u_regs` | 643.9 µm², 878 | 681.8 µm², 878 |
-| `u_uopq` | 11,193.1 µm², 3,723 | 3,286.6 µm², 1,877 |
-| total | 43,865.7 µm², 33,537 | 22,820.3 µm², 19,969 |
+| `u_bpu` | 2,569.5 µm², 992 | 1,473.2 µm², 806 |
+| `u_bpu.u_bim` | 1,069.2 µm², 707 | 718.5 µm², 436 |
+| `u_bpu.u_btb` | 1,375.4 µm², 436 | 1,078.5 µm², 393 |
+| `u_bpu.u_hist` | 2,657.7 µm², 1,232 | 624.5 µm², 392 |
+| `u_bpu.u_ind` | 1,054.6 µm², 594 | 988.9 µm², 579 |
+| `u_bpu.u_loop` | 3,490.5 µm², 2,177 | 1,523.6 µm², 1,055 |
+| `u_bpu.u_ras` | 1,030.0 µm², 1,515 | 527.3 µm², 761 |
+| `u_bpu.u_sc` | 871.8 µm², 374 | 871.4 µm², 350 |
+| `u_bpu.u_tage` | 3,932.6 µm², 1,417 | 2,562.1 µm², 943 |
+| `u_bpu.u_ubtb` | 1,565.6 µm², 2,565 | 644.6 µm², 996 |
+| `u_decode` | 789.8 µm², 379 | 323.9 µm², 186 |
+| `u_f2_reg` | 581.3 µm², 434 | 215.4 µm², 304 |
+| `u_fetch` | 1,480.2 µm², 321 | 1,048.5 µm², 317 |
+| `u_fetch.u_icache` | 1,208.1 µm², 1,418 | 820.6 µm², 897 |
+| `u_fetch.u_itlb` | 1,609.2 µm², 3,478 | 817.4 µm², 1,781 |
+| `u_fetch.u_uopc` | 2,726.9 µm², 3,320 | 1,587.0 µm², 2,064 |
+| `u_ftq` | 4,366.0 µm², 7,043 | 2,926.0 µm², 4,588 |
+| `u_ifu` | 275.5 µm², 62 | 203.2 µm², 62 |
+| `u_pd_align.u_align` | 139.7 µm², 297 | 72.7 µm², 161 |
+| `u_pd_align.u_predecode` | 91.5 µm², 141 | 102.5 µm², 143 |
+| `u_regs` | 643.9 µm², 878 | 680.9 µm², 878 |
+| `u_uopq` | 11,233.5 µm², 3,723 | 3,292.3 µm², 1,877 |
+| total | 44,762.2 µm², 33,503 | 23,103.1 µm², 19,969 |
 
 Conditional mispredicts per 1,000 instructions (`make test`). The limits are at most 5 % above the
 reference model and at most 0.7 times the gshare of equal storage, both scored at the design's
@@ -173,7 +173,7 @@ predictor, the corrector or both turned off.
 | `sort` | 33.38, 33.06, 50.17, 32.76 | 33.90 | 32.80, 32.91, 48.23, 32.80 | yes |
 | `interp` | 0.036, 0.042, 0.149, 0.030 | 0.036 | 0.036, 0.036, 0.155, 0.030 | yes |
 | `recurse` | 1.80, 1.69, 3.06, 1.62 | 1.82 | 1.79, 1.76, 3.02, 1.75 | yes |
-| `databranch` | 27.27, 23.32, 58.59, 23.41 | 29.57 | 38.59, 30.02, 63.69, 30.68 | no (random data) |
+| `databranch` | 25.56, 23.44, 58.58, 23.41 | 29.57 | 35.55, 30.45, 63.69, 30.68 | no (random data) |
 | `twosite` | 0.16, 0.12, 0.54, 0.07 | 0.16 | 0.12, 0.11, 0.47, 0.07 | yes |
 | `threebr` | 1.05, 0.90, 0.97, 0.70 | 1.28 | 0.97, 0.90, 0.97, 0.70 | yes |
 | `bytecode` | 0.244, 0.212, 4.030, 0.205 | 0.242 | 0.231, 0.221, 5.466, 0.208 | yes |
@@ -182,16 +182,19 @@ predictor, the corrector or both turned off.
 | `dispatch` | 0.032, 0.034, 2.415, 0.032 | 0.037 | 0.034, 0.035, 2.411, 0.034 | yes |
 | `bigloop` | 82.80, 82.35, 82.60, 82.71 | 83.11 | 82.75, 82.71, 82.89, 82.71 | no (random data) |
 | `bankloop` | 0.367, 0.277, 0.226, 0.277 | 0.367 | 0.226, 0.226, 0.226, 0.220 | yes |
-| `loopcount` | 45.53, 44.72, 63.24, 44.35 | 46.90 | 44.51, 44.29, 60.58, 44.28 | no (random data) |
-| `looplong` | 43.54, 43.22, 46.64, 43.36 | 44.24 | 43.61, 43.79, 46.45, 43.32 | no (random data) |
-| `loopskip` | 61.99, 61.18, 94.97, 62.02 | 67.30 | 60.78, 61.44, 86.27, 62.09 | no (random data) |
+| `loopcount` | 45.64, 44.61, 63.24, 44.35 | 46.90 | 44.71, 44.36, 60.57, 44.28 | no (random data) |
+| `looplong` | 43.64, 43.12, 46.64, 43.36 | 44.24 | 43.61, 43.79, 46.45, 43.32 | no (random data) |
+| `loopskip` | 61.55, 60.57, 94.99, 62.02 | 67.30 | 60.78, 61.44, 86.27, 62.09 | no (random data) |
 | `scbias` | 42.27, 40.95, 56.21, 40.97 | 43.32 | 40.99, 41.03, 55.14, 40.98 | no (random data) |
 | `uop_falsehit` | 7.50, 8.44, 14.06, 3.52 |  | 3.52, 3.52, 9.14, 3.28 | no |
 
-The two new predictors gain most on the loop programs (`loopskip` 67.30 to 61.99, `loopcount`
-46.90 to 45.53) and on `databranch` (29.57 to 27.27), and add mispredicts on `bytecode` (0.242 to
-0.244) only. In the large build's `looplong` row the loop predictor is right 5,597 times and wrong
-once, and the corrector inverts 454 directions rightly and 428 wrongly, so its gain there is small.
+The two new predictors gain most on the loop programs (`loopskip` 67.30 to 61.55, `loopcount`
+46.90 to 45.64) and on `databranch` (29.57 to 25.56), and add mispredicts on `bytecode` (0.242 to
+0.244) only. In the large build's `looplong` row the loop predictor is right 5,603 times and wrong
+once, and the corrector inverts 472 directions rightly and 448 wrongly, so its gain there is small.
+The figures of `databranch` and `loopcount` in both builds and of the large `looplong`, `loopskip`
+and `recurse` rows come from this RTL, and the rest of the table, the column "off" included, from
+the RTL before the loop predictor's S2 binding.
 
 Return and indirect-jump target mispredicts per 1,000 instructions, design and reference model
 with instant update (`make test`): `recurse` returns 1.19 and 0.63 large, 1.06 and 0.63 small;
