@@ -134,41 +134,13 @@ module sq_bpu
     return (kind == SqCfiInd) || (kind == SqCfiIndCall);
   endfunction
 
-  // Redirect arbiter: back end, then pre-decode, then the S2 override
+  // S2 stage and redirect arbiter, whose registers the arrays and the restore read
   logic override_valid;
   logic s2_valid_q;
   sq_ftq_idx_t s2_idx_q;
   sq_pred_t s2_pred_q;
-  sq_vaddr_t s2_next_pc_q;
-
-  always_comb begin
-    redirect_o = '0;
-    if (be_redirect_valid_i) begin
-      redirect_o.valid = 1'b1;
-      redirect_o.src = SqSrcBackend;
-      redirect_o.kind = be_redirect_i.kind;
-      redirect_o.ftq_idx = be_redirect_i.ftq_idx;
-      redirect_o.offset = be_redirect_i.offset;
-      redirect_o.taken = be_redirect_i.taken;
-      redirect_o.target = be_redirect_i.target;
-    end else if (pd_redirect_i.valid) begin
-      redirect_o.valid = 1'b1;
-      redirect_o.src = SqSrcPredecode;
-      redirect_o.kind = SqRedirMispredict;
-      redirect_o.ftq_idx = pd_redirect_i.ftq_idx;
-      redirect_o.offset = sq_offset_t'(pd_redirect_i.end_offset);
-      redirect_o.taken = pd_redirect_i.taken;
-      redirect_o.target = pd_redirect_i.target;
-    end else if (override_valid) begin
-      redirect_o.valid = 1'b1;
-      redirect_o.src = SqSrcOverride;
-      redirect_o.kind = SqRedirMispredict;
-      redirect_o.ftq_idx = s2_idx_q;
-      redirect_o.offset = sq_offset_t'(s2_pred_q.end_offset);
-      redirect_o.taken = s2_pred_q.taken;
-      redirect_o.target = s2_next_pc_q;
-    end
-  end
+  logic s2_phase_q;
+  logic stage;
 
   // S0: PC register and micro-BTB
   logic s0_valid_q;
@@ -601,8 +573,6 @@ module sq_bpu
   // names it, in which case its restore follows.
   sq_ftq_ptr_t youngest_ptr;
   sq_loop_meta_t s2_loop_meta;
-  logic s2_phase_q;
-  logic [1:0] s2_other_dir_q;
   logic [1:0] loop_right;
   logic [1:0] loop_wrong;
   logic [1:0] loop_lost;
@@ -797,6 +767,14 @@ module sq_bpu
 
   assign train_keep = (train_kind[0] != SqCfiNone) || (train_kind[1] != SqCfiNone);
 
+  // Other predictors' direction of each slot of the final prediction, which packs a lone slot 1
+  // into slot 0
+  logic [1:0] final_other_dir;
+
+  assign final_other_dir[0] = (final_pred.slots[0].offset == btb_slots[0].offset) ?
+      other_dir[0] : other_dir[1];
+  assign final_other_dir[1] = other_dir[1];
+
   // S1: metadata for the FTQ, all but the loop predictor's, which S2 forms
   typedef struct packed {
     sq_btb_meta_t  btb;
@@ -807,6 +785,7 @@ module sq_bpu
     sq_sc_meta_t   sc;
     sq_hist_cp_t   hist;
     sq_ras_cp_t    ras;
+    logic [1:0]    loop_other_dir;
   } s2_meta_t;
 
   s2_meta_t final_meta;
@@ -838,35 +817,47 @@ module sq_bpu
     final_meta.ind = ind_resp_meta;
     final_meta.hist = s1_hist_q;
     final_meta.ras = s1_ras_q;
+    final_meta.loop_other_dir = final_other_dir;
   end
 
-  // S2 registers. The array-side outcome is settled in S1, so that S2 drives the override from
-  // flops. They hold through a redirect, so that the restore in the next cycle can still take
-  // S2's checkpoint.
-  logic s2_mismatch_q;
+  // S2 stage: the final prediction and S1's metadata registered, the override, and the arbiter
   s2_meta_t s2_meta_q;
-  logic [1:0] final_other_dir;
+  logic s2_train;
 
-  // Other predictors' direction of each slot of the final prediction, which packs a lone slot 1
-  // into slot 0
-  assign final_other_dir[0] = (final_pred.slots[0].offset == btb_slots[0].offset) ?
-      other_dir[0] : other_dir[1];
-  assign final_other_dir[1] = other_dir[1];
+  sq_bpu_s2 #(
+      .Cfg   (Cfg),
+      .meta_t(s2_meta_t)
+  ) u_s2 (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .be_redirect_valid_i(be_redirect_valid_i),
+      .be_redirect_i      (be_redirect_i),
+      .pd_redirect_i      (pd_redirect_i),
+      .redirect_o         (redirect_o),
+      .s1_valid_i         (s1_valid_q),
+      .s1_idx_i           (s1_idx_q),
+      .s1_phase_i         (s1_phase_q),
+      .s1_pred_i          (final_pred),
+      .s1_next_pc_i       (final_next_pc),
+      .s1_meta_i          (final_meta),
+      .s1_mismatch_i      (mismatch),
+      .s1_act_i           ('{op: sq_ras_op(final_kind), push: final_fall_pc[VaddrBits-1:1]}),
+      .s2_valid_o         (s2_valid_o),
+      .s2_live_o          (s2_valid_q),
+      .s2_idx_o           (s2_idx_q),
+      .s2_phase_o         (s2_phase_q),
+      .s2_pred_o          (s2_pred_q),
+      .s2_meta_o          (s2_meta_q),
+      .s2_act_o           (s2_act_q),
+      .s2_override_o      (override_valid),
+      .s2_train_o         (s2_train)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) s2_valid_q <= 1'b0;
-    else s2_valid_q <= s1_valid_q && !redirect_o.valid;
-  end
+  // Micro-BTB training copy, loaded with S2
+  assign stage = s1_valid_q && !redirect_o.valid;
 
   always_ff @(posedge clk_i) begin
-    if (s1_valid_q && !redirect_o.valid) begin
-      s2_idx_q <= s1_idx_q;
-      s2_phase_q <= s1_phase_q;
-      s2_pred_q <= final_pred;
-      s2_next_pc_q <= final_next_pc;
-      s2_meta_q <= final_meta;
-      s2_other_dir_q <= final_other_dir;
-      s2_mismatch_q <= mismatch;
+    if (stage) begin
       s2_keep_q <= train_keep;
       s2_tag_q <= ubtb_tag({s1_pc_q, 1'b0});
       s2_cut_q <= btb_hit && btb_resp_entry.cut;
@@ -875,7 +866,6 @@ module sq_bpu
       s2_lo_q <= train_lo;
       s2_carry_q <= train_carry;
       s2_dir_q <= final_dir;
-      s2_act_q <= '{op: sq_ras_op(final_kind), push: final_fall_pc[VaddrBits-1:1]};
     end
   end
 
@@ -890,20 +880,17 @@ module sq_bpu
     s2_meta.sc = s2_meta_q.sc;
     s2_meta.loop = s2_loop_meta;
     s2_meta.loop.other_dir = s2_loop_meta.hit[s2_loop_meta.slot] &&
-        s2_other_dir_q[s2_loop_meta.slot];
+        s2_meta_q.loop_other_dir[s2_loop_meta.slot];
     s2_meta.hist = s2_meta_q.hist;
     s2_meta.ras = s2_meta_q.ras;
   end
 
-  // S2 outputs. A redirect naming this block keeps its write; any older one squashes it.
-  assign override_valid = s2_valid_q && s2_mismatch_q;
-  assign s2_valid_o = s2_valid_q && (!redirect_o.valid || (redirect_o.ftq_idx == s2_idx_q));
   assign s2_live_o = s2_valid_q;
   assign s2_idx_o = s2_idx_q;
   assign s2_pred_o = s2_pred_q;
   assign s2_override_o = override_valid;
   assign s2_meta_o = s2_meta;
-  assign ubtb_train = s2_valid_o && s2_mismatch_q;
+  assign ubtb_train = s2_train;
 
   // Committed slots whose direction the corrector inverted, unless the loop predictor gave it.
   // The loop metadata names a slot of the prediction, so its branch is found by offset.
@@ -974,12 +961,6 @@ module sq_bpu
   ))
   else $error("sq_bpu: unknown valid");
 
-  a_redirect_src_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) redirect_o.valid |-> !$isunknown(
-      {redirect_o.src, redirect_o.ftq_idx, redirect_o.target}
-  ))
-  else $error("sq_bpu: unknown redirect fields");
-
   a_no_alloc_on_redirect :
   assert property (@(posedge clk_i) disable iff (!rst_ni) redirect_o.valid |-> !alloc_valid_o)
   else $error("sq_bpu: allocation in a redirect cycle");
@@ -987,21 +968,6 @@ module sq_bpu
   a_alloc_only_s0_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_o |-> s0_valid_q)
   else $error("sq_bpu: allocation without an S0 block");
-
-  a_backend_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      be_redirect_valid_i |-> redirect_o.valid && (redirect_o.src == SqSrcBackend))
-  else $error("sq_bpu: back-end redirect lost arbitration");
-
-  a_predecode_second :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !be_redirect_valid_i && pd_redirect_i.valid |-> redirect_o.src == SqSrcPredecode)
-  else $error("sq_bpu: pre-decode redirect lost to the override");
-
-  a_override_from_s2 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      redirect_o.valid && (redirect_o.src == SqSrcOverride) |-> s2_valid_o && s2_mismatch_q)
-  else $error("sq_bpu: override without a differing S2 block");
 
   a_pipe_empty_after_redirect :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -1013,11 +979,6 @@ module sq_bpu
       alloc_valid_o |-> (alloc_pred_o.end_offset >= sq_hw_t'(s0_pc[PacketBits-1:1])) &&
       ((alloc_pred_o.end_offset & OutsideMask) == '0))
   else $error("sq_bpu: S0 block end outside the block");
-
-  a_s2_end_in_block :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s2_valid_o |-> (s2_pred_o.end_offset & OutsideMask) == '0)
-  else $error("sq_bpu: S2 block end outside the packet");
 
   a_restore_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) restore_valid_i |-> !override_win)
@@ -1041,10 +1002,6 @@ module sq_bpu
   assert property (@(posedge clk_i) disable iff (!rst_ni) redirect_o.valid |=> !update_hold)
   else $error("sq_bpu: a redirect target held for an aged update");
 
-  a_train_only_s2 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ubtb_train |-> s2_valid_q)
-  else $error("sq_bpu: micro-BTB training without an S2 block");
-
   // The history bits take every predicted conditional slot, so no slot may lie behind the end
   for (genvar s = 0; s < 2; s++) begin : g_slot_check
     a_s0_slot_in_block :
@@ -1052,18 +1009,6 @@ module sq_bpu
         alloc_valid_o && alloc_pred_o.slots[s].valid |->
         alloc_pred_o.slots[s].offset <= alloc_pred_o.end_offset)
     else $error("sq_bpu: S0 slot %0d behind the block end", s);
-
-    a_s2_slot_in_block :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        s2_valid_q && s2_pred_q.slots[s].valid |->
-        s2_pred_q.slots[s].offset <= s2_pred_q.end_offset)
-    else $error("sq_bpu: S2 slot %0d behind the block end", s);
   end
-
-  a_s2_behind_taken_end :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s2_valid_q && s2_pred_q.behind_taken |->
-      s2_pred_q.taken && (s2_pred_q.behind_offset > s2_pred_q.end_offset))
-  else $error("sq_bpu: S2 keeps a slot that is not behind a taken end");
 
 endmodule

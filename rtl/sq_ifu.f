@@ -14,6 +14,7 @@ sq_ubtb.sv
 sq_hist.sv
 sq_ras.sv
 sq_bpu_slot_sel.sv
+sq_bpu_s2.sv
 sq_loop.sv
 sq_bpu.sv
 sq_ftq.sv

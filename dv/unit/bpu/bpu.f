@@ -6,6 +6,7 @@ dv/unit/bpu/sq_tage_standin.sv
 dv/unit/bpu/sq_ind_standin.sv
 dv/unit/bpu/sq_sc_standin.sv
 rtl/sq_bpu_slot_sel.sv
+rtl/sq_bpu_s2.sv
 rtl/sq_ubtb.sv
 rtl/sq_hist.sv
 rtl/sq_ras.sv

@@ -299,9 +299,16 @@ module tb;
     return packet_base(pc, FetchBytes) + 2 * (sq_vaddr_t'(end_offset) + 1);
   endfunction
 
+  // Reset is asserted at time 0, which may give the reset flops no edge, so they are checked from
+  // the second cycle of reset on
+  bit reset_edge_seen = 1'b0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      check(!alloc_valid && !s2_valid && !redirect.valid, "BPU offers a block during reset");
+      if (reset_edge_seen) begin
+        check(!alloc_valid && !s2_valid && !redirect.valid, "BPU offers a block during reset");
+      end
+      reset_edge_seen <= 1'b1;
       cycle = 0;
       s1_busy = 1'b0;
       s2_busy = 1'b0;
@@ -315,6 +322,7 @@ module tb;
       redirect_prev = 1'b0;
       foreach (blocks[i]) blocks[i].fired = 1'b0;
     end else begin
+      reset_edge_seen <= 1'b0;
       cycle++;
       // The boot PC is sampled in the first cycle after reset, and S0 offers nothing then
       if (cycle == 1) begin
