@@ -102,7 +102,8 @@ Figures come from the `MEASURE` lines of `make test`, from `make synth`, `make p
 | demand misses per 1,000 instructions, `bigloop`, prefetch on / off | 111.4 / 247.2 | 79.8 / 263.3 | none | `make test` |
 | bimodal update drops, `bankloop` rows | 0 of 42,009 | 0 of 49,506 | 0 | `make test` |
 
-The flop, area and timing figures of `make synth` come from this RTL. The layout figures of
+The flop, area and timing figures of `make synth` come from this RTL before S2's registers and the
+redirect arbiter moved into a unit of their own (`u_bpu.u_s2`), which changed no logic. The layout figures of
 `make pnr`, their equivalence proofs and the gate-level rows of `make gate` come from the RTL
 before the loop predictor's binding moved to S2 and its checkpoint grew to two entries. The line
 for the loop predictor and corrector compares the RTL with the two added against release 1.0's
