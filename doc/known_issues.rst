@@ -90,7 +90,12 @@ targets below has had two rounds of work, and the figures are the best measured.
   results and S2's slot offsets. In ``make synth`` of this RTL the static timer finds no path from a
   BTB macro to a loop predictor flop, the worst path into the loop predictor starts at S2's
   prediction register (+262.7 ps), and the worst paths of both builds lie elsewhere. No layout has
-  been made of this RTL, so the figure above stays open until one is. That layout had 0 unrouted nets, 0 router DRC
+  been made of this RTL, so the figure above stays open until one is. After S2's registers moved
+  into a unit of their own, the synthesis estimate of the large build fell to +4 ps (+10 ps small,
+  before that move), and its latest path runs from the FTQ's retire pointer through the commit
+  training to the loop predictor's list of recent entries, which drops an entry freed in the same
+  cycle. Skipping a freed recent entry where the checkpoint picks its candidates, instead of
+  clearing it, would take the training off that path. This has not been done. That layout had 0 unrouted nets, 0 router DRC
   markers, hold slack of +52.0 ps at WC and +45.4 ps at BC, and its routed netlist is proved equal to the
   RTL. The first layout of this
   round, on the RTL as the round began, missed by 67.2 ps from ``redirect_valid_i`` to the
