@@ -105,7 +105,7 @@ Figures come from the `MEASURE` lines of `make test`, from `make synth`, `make p
 The flop, area and timing figures of `make synth` come from this RTL before S2's registers and the
 redirect arbiter moved into a unit of their own (`u_bpu.u_s2`). With that unit, `make synth` of the
 large build gives the same 33,503 flops, 45,223.7 µm² of standard cells and an estimated slack of
-+4 ps (see the known issues). The layout figures of
++4 ps, with +186.2 ps of static timing (see the known issues). The layout figures of
 `make pnr`, their equivalence proofs and the gate-level rows of `make gate` come from the RTL
 before the loop predictor's binding moved to S2 and its checkpoint grew to two entries. The line
 for the loop predictor and corrector compares the RTL with the two added against release 1.0's
