@@ -99,6 +99,7 @@ module tb;
       .restore_act_i      (restore_act),
       .restore_ptr_i      (restore_ptr),
       .restore_loop_i     (restore_loop),
+      .restore_pc_i       ('0),
       .restore_end_i      (sq_hw_t'(Halfwords - 1)),
       .restore_taken_i    (1'b0),
       .restore_empty_i    (1'b0),
@@ -298,9 +299,16 @@ module tb;
     return packet_base(pc, FetchBytes) + 2 * (sq_vaddr_t'(end_offset) + 1);
   endfunction
 
+  // Reset is asserted at time 0, which may give the reset flops no edge, so they are checked from
+  // the second cycle of reset on
+  bit reset_edge_seen = 1'b0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      check(!alloc_valid && !s2_valid && !redirect.valid, "BPU offers a block during reset");
+      if (reset_edge_seen) begin
+        check(!alloc_valid && !s2_valid && !redirect.valid, "BPU offers a block during reset");
+      end
+      reset_edge_seen <= 1'b1;
       cycle = 0;
       s1_busy = 1'b0;
       s2_busy = 1'b0;
@@ -314,6 +322,7 @@ module tb;
       redirect_prev = 1'b0;
       foreach (blocks[i]) blocks[i].fired = 1'b0;
     end else begin
+      reset_edge_seen <= 1'b0;
       cycle++;
       // The boot PC is sampled in the first cycle after reset, and S0 offers nothing then
       if (cycle == 1) begin
@@ -1072,7 +1081,7 @@ module tb;
       update.taken = 1'b1;
       update.end_offset = sq_hw_t'(6);
       if (used_slot < 2) begin
-        update.meta.loop.hit = 1'b1;
+        update.meta.loop.hit[used_slot[0]] = 1'b1;
         update.meta.loop.slot = used_slot[0];
         update.meta.loop.avail = 1'b1;
         update.meta.loop.used = 1'b1;
