@@ -495,10 +495,13 @@ package sq_ref_lpsc_pkg;
       return described;
     endfunction
 
-    // Corrector training of the slots that TAGE trains, slot 0 first, then the loop table
-    function void train(sq_ref_lpsc_meta_t meta, input sq_ref_lpsc_branch_t branches[$]);
+    // Corrector training of the slots that TAGE trains, slot 0 first, then the loop table. The
+    // corrector drops its part while its sweep runs.
+    function void train(sq_ref_lpsc_meta_t meta, input sq_ref_lpsc_branch_t branches[$],
+                        input bit sc_kept = 1'b1);
       foreach (branches[b]) begin
-        if (branches[b].tage_trained) sc.train(meta.sc[branches[b].slot], branches[b].taken);
+        if (branches[b].tage_trained && sc_kept)
+          sc.train(meta.sc[branches[b].slot], branches[b].taken);
       end
       loop.train(meta.loop, branches);
     endfunction

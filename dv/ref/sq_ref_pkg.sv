@@ -53,6 +53,10 @@ package sq_ref_pkg;
   localparam int unsigned EnableRas = 4;
   localparam int unsigned EnableInd = 5;
 
+  // Reads that the reset sweeps take away: a block allocated during them predicts fall-through
+  localparam int unsigned SweptReads = (1 << EnableBtb) | (1 << EnableBim) | (1 << EnableTage) |
+      (1 << EnableInd) | (1 << EnableSc);
+
   // Sizes of the direction, history, return and indirect predictors, per the build table
   typedef struct {
     int unsigned fetch_bytes;
@@ -226,6 +230,9 @@ package sq_ref_pkg;
     protected bit time_given;
     protected longint unsigned allocated_at;
     protected longint unsigned committed_at;
+    protected bit start_pending;
+    protected bit sweep_known;
+    protected longint unsigned sweep_start;
 
     function new();
       insn_count = 0;
@@ -236,6 +243,9 @@ package sq_ref_pkg;
       time_given = 1'b0;
       allocated_at = 0;
       committed_at = 0;
+      start_pending = 1'b0;
+      sweep_known = 1'b0;
+      sweep_start = 0;
     endfunction
 
     pure virtual function void commit_insn(sq_ref_addr_t pc, int unsigned insn, bit rvc,
@@ -259,6 +269,25 @@ package sq_ref_pkg;
       allocated_at = allocated;
       committed_at = committed;
       time_given   = 1'b1;
+    endfunction
+
+    // Replay, trap return or restart that the testbench injected before the next instruction: a
+    // timed model starts a block there, as the design does
+    function void start_block();
+      if (timed) start_pending = 1'b1;
+    endfunction
+
+    // Edge of the first cycle after reset, from which every array's sweep runs. A timed model
+    // predicts fall-through for blocks allocated while a sweep runs and drops the updates that
+    // the swept arrays drop.
+    function void sweep_from(longint unsigned first_edge);
+      sweep_known = timed;
+      sweep_start = first_edge;
+    endfunction
+
+    // Whether the sweep of an array of that many rows per bank still runs at that edge
+    protected function bit swept(longint unsigned at, int unsigned rows_per_bank);
+      return sweep_known && at < sweep_start + rows_per_bank;
     endfunction
 
     // A timed model cannot score an instruction whose cycles it was not given
@@ -896,6 +925,15 @@ package sq_ref_pkg;
     local int unsigned halfwords;
     local int unsigned enables;
     local int unsigned block_enables;
+
+    // Sweep length of each array, one row per bank per cycle
+    local int unsigned sweep_btb;
+    local int unsigned sweep_bim;
+    local int unsigned sweep_tage;
+    local int unsigned sweep_ind;
+    local int unsigned sweep_sc;
+    local int unsigned sweep_longest;
+
     sq_ref_btb btb;
     sq_ref_bim bim;
     sq_ref_tage tage;
@@ -943,9 +981,21 @@ package sq_ref_pkg;
     longint unsigned mispredicts_at[sq_ref_addr_t];
 
     function new(bit small_build);
+      sq_cfg_t cfg;
       super.new();
+      cfg = sq_ref_cfg(small_build);
       sizes = sq_ref_sizes(small_build);
       fetch_bytes = sizes.fetch_bytes;
+      sweep_btb = cfg.BtbSets / cfg.PredBanks;
+      sweep_bim = cfg.BimRows / cfg.PredBanks;
+      sweep_tage = sizes.rows / cfg.PredBanks;
+      sweep_ind = sizes.ind_entries / cfg.PredBanks;
+      sweep_sc = cfg.ScRows;
+      sweep_longest = sweep_btb;
+      if (sweep_bim > sweep_longest) sweep_longest = sweep_bim;
+      if (sweep_tage > sweep_longest) sweep_longest = sweep_tage;
+      if (sweep_ind > sweep_longest) sweep_longest = sweep_ind;
+      if (sweep_sc > sweep_longest) sweep_longest = sweep_sc;
       halfwords = fetch_bytes / 2;
       enables = 'h3ff;
       block_enables = enables;
@@ -1092,6 +1142,7 @@ package sq_ref_pkg;
       bit base_taken;
       if (timed) take_landed_updates(allocated);
       block_enables = enables;
+      if (swept(allocated, sweep_longest)) block_enables &= ~SweptReads;
       block_open = 1'b1;
       block_first_pc = first_pc;
       block_base = base;
@@ -1220,6 +1271,11 @@ package sq_ref_pkg;
       sq_btb_slot_t slot;
       sq_btb_slot_t predicted[2];
       sq_btb_entry_t entry;
+      bit btb_kept = !swept(update.committed, sweep_btb);
+      bit bim_kept = !swept(update.committed, sweep_bim);
+      bit tage_kept = !swept(update.committed, sweep_tage);
+      bit ind_kept = !swept(update.committed, sweep_ind);
+      bit sc_kept = !swept(update.committed, sweep_sc);
 
       // Slots the lookup used, in offset order
       used = 0;
@@ -1264,7 +1320,7 @@ package sq_ref_pkg;
           entry.slots[slot_count] = slot;
           slot_count++;
         end
-        if (slot_count > 0) begin
+        if (slot_count > 0 && btb_kept) begin
           btb.write(update.start, write_way(update), entry);
           btb_write_count++;
         end
@@ -1274,10 +1330,10 @@ package sq_ref_pkg;
       tage_updated = 1'b0;
       for (int unsigned i = 0; i < update.pd_count; i++) begin
         if (update.pd[i].kind == SqCfiBranch && update.pd[i].executed) begin
-          bim.train(update.base, update.pd[i].offset, update.pd[i].taken);
+          if (bim_kept) bim.train(update.base, update.pd[i].offset, update.pd[i].taken);
           tage_trained = i < 2 && slot_used_by(update.hit, update.entry, start, i) &&
               update.entry.slots[i].offset == sq_hw_t'(update.pd[i].offset);
-          if (tage_trained) begin
+          if (tage_trained && tage_kept) begin
             tage.update(update.tage[i], i, update.pd[i].taken);
             tage_updated = 1'b1;
           end
@@ -1286,10 +1342,10 @@ package sq_ref_pkg;
         end
       end
       if (tage_updated) tage.count_update();
-      lpsc.train(update.lpsc, branches);
+      lpsc.train(update.lpsc, branches, sc_kept);
 
       // Indirect targets of a taken Ind or IndCall end
-      if (update.last_valid && update.last.taken &&
+      if (ind_kept && update.last_valid && update.last.taken &&
           (update.last.kind == SqCfiInd || update.last.kind == SqCfiIndCall)) begin
         indirect.update(update.ind, update.last.target, update.ind_right);
       end
@@ -1321,7 +1377,7 @@ package sq_ref_pkg;
       bit rvc_bits = (insn & 'h3) != 'h3;
       sq_cfi_e kind;
       bit taken;
-      bit predicted_taken;
+      bit predicted_taken = 1'b0;
       bit known;
       sq_btb_slot_t slot;
       sq_ref_cfi_t cfi;
@@ -1335,9 +1391,13 @@ package sq_ref_pkg;
       image[pc>>1] = insn[15:0];
       if (!rvc) image[(pc>>1)+1] = insn[31:16];
 
-      // Block boundaries. A third CFI cuts the block after the second, so the block takes the
+      // Block boundaries. An injected event starts a block. A third CFI cuts the block after the second, so the block takes the
       // commit cycle of its second CFI, and the rest opens with the cycles of its own first
       // instruction.
+      if (start_pending) begin
+        start_pending = 1'b0;
+        if (block_open) close_block();
+      end
       if (block_open && block_cfis.size() == 2 && pc == after_second_pc) begin
         after_second_allocated = allocated_at;
       end
@@ -1401,9 +1461,11 @@ package sq_ref_pkg;
         end
       end
 
-      // Block end: taken CFI, any other change of flow, or the packet end
+      // Block end: taken CFI, any other change of flow, or the packet end. A timed block also ends
+      // at its own predicted-taken branch, so that after a wrong prediction the next block starts
+      // at the correct target, as the back end's redirect starts the design's.
       block_committed = committed_at;
-      if (taken || offset == halfwords - 1) close_block();
+      if (taken || offset == halfwords - 1 || (timed && predicted_taken)) close_block();
     endfunction
   endclass
 
@@ -1417,16 +1479,33 @@ package sq_ref_pkg;
   // Classic gshare with as many two-bit counters as fit in the design's conditional predictor
   // storage, rounded down to a power of two. It predicts every conditional branch (no BTB) and
   // starts weakly not-taken. It updates at once, or when timed, with the same rule as the
-  // reference model, counting the branch's own FTQ entry. The history holds every older branch.
+  // reference model. A timed gshare forms blocks by the same rule from its own predictions, since
+  // it stands for a gshare in this pipeline, and has the same reset sweep as the design's longest.
+  // The history holds every older branch.
   class sq_gshare_model extends sq_ref_predictor;
     local int unsigned index_bits;
     local int unsigned counter_count;
     local longint unsigned history;
     local bit [1:0] counters[];
     local sq_gshare_update_t pending[$];
+    local int unsigned fetch_bytes;
+    local int unsigned sweep_length;
+
+    // Open block of a timed gshare, with the updates that wait for its last commit
+    local bit block_open;
+    local sq_ref_addr_t block_base;
+    local longint unsigned block_allocated;
+    local longint unsigned block_committed;
+    local int unsigned block_cfis;
+    local sq_ref_addr_t after_second_pc;
+    local longint unsigned second_committed;
+    local longint unsigned after_second_allocated;
+    local sq_gshare_update_t block_updates[$];
 
     function new(bit small_build, int unsigned storage_bits = 0);
+      sq_cfg_t cfg;
       super.new();
+      cfg = sq_ref_cfg(small_build);
       if (storage_bits == 0) storage_bits = sq_ref_direction_bits(small_build);
       index_bits = 0;
       while ((2 << index_bits) <= storage_bits / 2) index_bits++;
@@ -1434,6 +1513,13 @@ package sq_ref_pkg;
       counters = new[counter_count];
       foreach (counters[i]) counters[i] = 2'd1;
       history = 0;
+      fetch_bytes = cfg.FetchBytes;
+      sweep_length = cfg.BtbSets;
+      if (cfg.TageRows > sweep_length) sweep_length = cfg.TageRows;
+      if (cfg.BimRows > sweep_length) sweep_length = cfg.BimRows;
+      sweep_length = sweep_length / cfg.PredBanks;
+      block_open = 1'b0;
+      block_cfis = 0;
     endfunction
 
     function int unsigned history_bits();
@@ -1444,38 +1530,88 @@ package sq_ref_pkg;
       return 2 * counter_count;
     endfunction
 
+    local function void open_block(sq_ref_addr_t base, longint unsigned allocated);
+      sq_gshare_update_t update;
+      block_open = 1'b1;
+      block_base = base;
+      block_allocated = allocated;
+      block_cfis = 0;
+      while (pending.size() > 0 && landed(pending[0].committed, allocated)) begin
+        update = pending.pop_front();
+        train(update.index, update.taken);
+      end
+    endfunction
+
+    // The updates of a closed block wait for the commit of its last instruction
+    local function void close_block(longint unsigned committed);
+      sq_gshare_update_t update;
+      block_open = 1'b0;
+      while (block_updates.size() > 0) begin
+        update = block_updates.pop_front();
+        update.committed = committed;
+        if (!swept(committed, sweep_length)) pending.push_back(update);
+      end
+    endfunction
+
     virtual function void commit_insn(sq_ref_addr_t pc, int unsigned insn, bit rvc,
                                       sq_ref_addr_t next_pc);
       sq_ref_addr_t length = rvc ? 2 : 4;
+      sq_ref_addr_t last_halfword = pc + length - 2;
+      sq_ref_addr_t base = last_halfword & ~(sq_ref_addr_t'(fetch_bytes) - 1);
       bit taken = next_pc != pc + length;
+      bit predicted_taken = 1'b0;
+      sq_cfi_e kind = sq_ref_cfi_kind(rvc ? (insn & 'hffff) : insn, rvc);
       int unsigned index;
       sq_gshare_update_t update;
       take_time();
       insn_count++;
-      if (sq_ref_cfi_kind(rvc ? (insn & 'hffff) : insn, rvc) != SqCfiBranch) return;
 
-      branch_count++;
-      while (timed && pending.size() > 0 && landed(
-          pending[0].committed, allocated_at
-      )) begin
-        update = pending.pop_front();
-        train(update.index, update.taken);
-      end
-      index = int'(((pc >> 1) ^ history) % sq_ref_addr_t'(counter_count));
-      if (counters[index][1] != taken) mispredict_count++;
+      // Blocks by the reference model's rule, when timed
       if (timed) begin
-        update.committed = committed_at;
-        update.index = index;
-        update.taken = taken;
-        pending.push_back(update);
-      end else begin
-        train(index, taken);
+        if (start_pending && block_open) close_block(block_committed);
+        start_pending = 1'b0;
+        if (block_open && block_cfis == 2 && pc == after_second_pc) begin
+          after_second_allocated = allocated_at;
+        end
+        if (block_open && base != block_base) close_block(block_committed);
+        if (block_open && kind != SqCfiNone && block_cfis == 2) begin
+          close_block(second_committed);
+          open_block(base, after_second_allocated);
+        end
+        if (!block_open) open_block(base, allocated_at);
       end
-      history = ((history << 1) | longint'(taken)) % sq_ref_addr_t'(counter_count);
+
+      if (kind == SqCfiBranch) begin
+        branch_count++;
+        index = int'(((pc >> 1) ^ history) % sq_ref_addr_t'(counter_count));
+        if (!timed || !swept(block_allocated, sweep_length)) predicted_taken = counters[index][1];
+        if (predicted_taken != taken) mispredict_count++;
+        if (timed) begin
+          update.committed = 0;
+          update.index = index;
+          update.taken = taken;
+          block_updates.push_back(update);
+        end else begin
+          train(index, taken);
+        end
+        history = ((history << 1) | longint'(taken)) % sq_ref_addr_t'(counter_count);
+      end
+      if (!timed) return;
+
+      if (kind != SqCfiNone) begin
+        block_cfis++;
+        if (block_cfis == 2) begin
+          after_second_pc = pc + length;
+          second_committed = committed_at;
+        end
+      end
+      block_committed = committed_at;
+      if (taken || predicted_taken || ((last_halfword - base) >> 1) == fetch_bytes / 2 - 1)
+        close_block(committed_at);
     endfunction
 
     function int unsigned pending_updates();
-      return pending.size();
+      return pending.size() + block_updates.size();
     endfunction
 
     local function void train(int unsigned index, bit taken);

@@ -220,7 +220,8 @@ module tb_ref;
       check("spaced reference as instant", timed_reference.cond_mispredicts(),
             reference.cond_mispredicts());
       check("spaced gshare as instant", timed_gshare.cond_mispredicts(), gshare.cond_mispredicts());
-      check("spaced updates waiting", timed_reference.pending_updates(), 0);
+      // The last pass ends at its own predicted-taken branch, and no block comes after it
+      check("spaced updates waiting", timed_reference.pending_updates(), 1);
     end else begin
       check("lagged reference above instant",
             timed_reference.cond_mispredicts() > reference.cond_mispredicts() + 100, 1);

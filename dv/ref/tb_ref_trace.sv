@@ -25,6 +25,11 @@ module tb_ref_trace;
   string        timing_files[string];
   cycles_t      cycles      [];
 
+  // Block starts that the row injected, and the first edge after its reset
+  bit           starts      [];
+  longint unsigned reset_edge;
+  bit           reset_known;
+
   function automatic bit load_trace(string path);
     int fd;
     int code;
@@ -83,23 +88,40 @@ module tb_ref_trace;
   endfunction
 
   // Lines of trace index, count, allocation edge and commit edge, after comment lines. Every
-  // instruction of the trace must be covered exactly once.
+  // instruction of the trace must be covered exactly once. A line "start T" gives an injected
+  // block start, and "reset E" the first edge after reset.
   function automatic bit load_timing(string path);
     int fd;
     int code;
     string line;
     int unsigned first;
     int unsigned count;
+    longint unsigned at;
     cycles_t block;
     bit seen[];
     cycles = new[committed.size()];
     seen = new[committed.size()];
+    starts = new[committed.size()];
+    reset_known = 1'b0;
     fd = $fopen(path, "r");
     if (fd == 0) return 1'b0;
     while ($fgets(
         line, fd
     ) != 0) begin
       if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(line, "start %d", first) == 1) begin
+        if (first >= committed.size()) begin
+          $fclose(fd);
+          return 1'b0;
+        end
+        starts[first] = 1'b1;
+        continue;
+      end
+      if ($sscanf(line, "reset %d", at) == 1) begin
+        reset_edge  = at;
+        reset_known = 1'b1;
+        continue;
+      end
       code = $sscanf(line, "%d %d %d %d", first, count, block.allocated, block.committed);
       if (code != 4 || first + count > committed.size()) begin
         $fclose(fd);
@@ -116,7 +138,7 @@ module tb_ref_trace;
     end
     $fclose(fd);
     foreach (seen[t]) if (!seen[t]) return 1'b0;
-    return 1'b1;
+    return reset_known;
   endfunction
 
   function automatic string ratio_text(string program_name, sq_ref_model reference,
@@ -139,18 +161,26 @@ module tb_ref_trace;
     sq_ref_addr_t next_pc;
     bit rvc;
     if (timed && !load_timing(timing_files[key])) begin
-      $error("tb_ref_trace: timing file %s does not cover the trace of %s once", timing_files[key],
-             program_name);
+      $error("tb_ref_trace: timing file %s does not cover the trace of %s once, or has no %s",
+             timing_files[key], program_name, "reset line");
       return 1'b0;
     end
     timed_reference.time_updates();
     timed_gshare.time_updates();
+    if (timed) begin
+      timed_reference.sweep_from(reset_edge);
+      timed_gshare.sweep_from(reset_edge);
+    end
     foreach (committed[i]) begin
       next_pc = (i + 1 < committed.size()) ? committed[i+1].pc : end_pc;
       rvc = committed[i].insn[1:0] != 2'b11;
       reference.commit_insn(committed[i].pc, committed[i].insn, rvc, next_pc);
       gshare.commit_insn(committed[i].pc, committed[i].insn, rvc, next_pc);
       if (timed) begin
+        if (starts[i]) begin
+          timed_reference.start_block();
+          timed_gshare.start_block();
+        end
         timed_reference.set_time(cycles[i].allocated, cycles[i].committed);
         timed_reference.commit_insn(committed[i].pc, committed[i].insn, rvc, next_pc);
         timed_gshare.set_time(cycles[i].allocated, cycles[i].committed);

@@ -954,6 +954,7 @@ module sq_tb_backend
       pagemap.repair(pc + u64_t'(expected_imm));
       expect_stub = 1;
       resume_pc   = pc;
+      sq_tb_ref_time_pkg::restart_at(expect_index);
       decide(SqRedirTrap, idx, int'(uop.offset), 1'b1, StubPc, rng.range(0, knobs.mispredict_delay
              ));
       scheduled_sfence = 1;
@@ -1014,6 +1015,7 @@ module sq_tb_backend
       apply_stores_through(expect_index - 1);
       fence_pending = 1;
       fences++;
+      sq_tb_ref_time_pkg::restart_at(expect_index);
       decide(SqRedirRestart, idx, int'(uop.offset), 1'b0, trace.successor(expect_index - 1),
              1 + rng.range(0, knobs.mispredict_delay));
       inject_floor = records.size();
@@ -1050,6 +1052,7 @@ module sq_tb_backend
     if (victim.stub) return;
     while (records.size() > pick) void'(records.pop_back());
     expect_index = victim.trace_index;
+    sq_tb_ref_time_pkg::restart_at(expect_index);
     if (trap) begin
       expect_stub = 1;
       resume_pc   = victim.pc;

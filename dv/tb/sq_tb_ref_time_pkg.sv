@@ -17,6 +17,13 @@ package sq_tb_ref_time_pkg;
   longint unsigned allocated_at[Indices];
   bit allocated[Indices];
 
+  // Edge of the first cycle after the last reset, and whether reset has ended since
+  longint unsigned reset_edge = 0;
+  bit out_of_reset = 1'b0;
+
+  // Trace positions where an injected replay, trap return or restart starts a design block
+  bit starts[int];
+
   sq_ref_pkg::sq_ref_model reference;
   sq_ref_pkg::sq_gshare_model gshare;
 
@@ -37,6 +44,24 @@ package sq_tb_ref_time_pkg;
 
   function automatic void clear_allocations();
     foreach (allocated[i]) allocated[i] = 1'b0;
+    out_of_reset = 1'b0;
+  endfunction
+
+  // From the monitor at the first edge out of reset: the sweeps run from there
+  function automatic void reset_ended(longint unsigned first_edge);
+    out_of_reset = 1'b1;
+    reset_edge = first_edge;
+    if (!ready()) return;
+    reference.sweep_from(first_edge);
+    gshare.sweep_from(first_edge);
+    if (timing_fd != 0) $fdisplay(timing_fd, "reset %0d", first_edge);
+  endfunction
+
+  // The back end restarts fetch at that trace position. The starts it noted behind it are
+  // fetched again, so they no longer hold.
+  function automatic void restart_at(int trace_index);
+    foreach (starts[t]) if (t > trace_index) starts.delete(t);
+    starts[trace_index] = 1'b1;
   endfunction
 
   function automatic bit ready();
@@ -50,6 +75,7 @@ package sq_tb_ref_time_pkg;
     design_at.delete();
     design_missed.delete();
     model_missed.delete();
+    starts.delete();
     if (!present) return;
     reference = new(small_build);
     gshare = new(small_build);
@@ -68,6 +94,7 @@ package sq_tb_ref_time_pkg;
     end
     $fdisplay(timing_fd, "# trace index, instructions, allocation edge, commit edge, latency %0d",
               reference.update_latency());
+    $fdisplay(timing_fd, "# reset: first edge after reset; start: block start at a trace index");
   endfunction
 
   // Instructions trace_index to trace_index + count - 1 of FTQ entry idx, committed at this edge
@@ -93,6 +120,11 @@ package sq_tb_ref_time_pkg;
     reference.set_enables(sq_tb_block_ctrl(idx));
     for (int i = 0; i < count; i++) begin
       t = trace_index + i;
+      if (starts.exists(t)) begin
+        reference.start_block();
+        gshare.start_block();
+        if (timing_fd != 0) $fdisplay(timing_fd, "start %0d", t);
+      end
       mispredicts = reference.cond_mispredicts();
       reference.set_time(allocated_at[idx], committed);
       reference.commit_insn(trace.insns[t].pc, trace.insns[t].insn, trace.insns[t].rvc,
