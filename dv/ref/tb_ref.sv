@@ -1257,6 +1257,76 @@ module tb_ref;
     check("pointer moves when empty", ras.top_pointer(), 1);
   endtask
 
+  // A timed block ends at its own predicted-taken branch, and at a start that the testbench
+  // injected, where the instant model keeps one block per pass. Pass 10 falls through a branch
+  // that the model predicts taken, and pass 12 is replayed at that branch.
+  task automatic test_timing_blocks();
+    sq_ref_model instant = new(1'b0);
+    sq_ref_model timed = new(1'b0);
+    longint unsigned edge_count = 0;
+    longint unsigned pcs[$];
+    int unsigned insns[$];
+    longint unsigned next_pcs[$];
+    timed.time_updates();
+    for (int unsigned i = 0; i < 16; i++) begin
+      pcs = '{Base, Base + 4};
+      insns = '{Nop, branch(1, 1, 0, -4)};
+      next_pcs = '{Base + 4, Base};
+      if (i == 10) begin
+        pcs = '{Base, Base + 4, Base + 8, Base + 12};
+        insns = '{Nop, branch(1, 1, 0, -4), Nop, jal(0, -12)};
+        next_pcs = '{Base + 4, Base + 8, Base + 12, Base};
+      end
+      foreach (pcs[k]) begin
+        if (i == 12 && k == 1) begin
+          instant.start_block();
+          timed.start_block();
+        end
+        edge_count += 10;
+        instant.commit_insn(pcs[k], insns[k], 1'b0, next_pcs[k]);
+        timed.set_time(edge_count, edge_count + 2);
+        timed.commit_insn(pcs[k], insns[k], 1'b0, next_pcs[k]);
+      end
+    end
+    check("instant blocks, one per pass", instant.blocks(), 16);
+    check("timed blocks, split at the predicted-taken branch and the replay", timed.blocks(), 18);
+  endtask
+
+  // Blocks allocated during the reset sweep predict fall-through, and the swept arrays drop the
+  // updates committed meanwhile, so the first pass after the sweep mispredicts too
+  task automatic test_timing_sweep();
+    sq_ref_model timed = new(1'b0);
+    sq_ref_model unswept = new(1'b0);
+    sq_gshare_model timed_gshare = new(1'b0);
+    longint unsigned allocated;
+    timed.time_updates();
+    unswept.time_updates();
+    timed_gshare.time_updates();
+    timed.sweep_from(0);
+    timed_gshare.sweep_from(0);
+    for (int unsigned i = 0; i < 27; i++) begin
+      for (int unsigned k = 0; k < 2; k++) begin
+        longint unsigned pc = Base + 4 * k;
+        int unsigned insn = (k == 1) ? branch(1, 1, 0, -4) : Nop;
+        longint unsigned next_pc = (k == 1) ? Base : pc + 4;
+        allocated = 10 * i;
+        timed.set_time(allocated, allocated + 2);
+        timed.commit_insn(pc, insn, 1'b0, next_pc);
+        unswept.set_time(allocated, allocated + 2);
+        unswept.commit_insn(pc, insn, 1'b0, next_pc);
+        timed_gshare.set_time(allocated, allocated + 2);
+        timed_gshare.commit_insn(pc, insn, 1'b0, next_pc);
+      end
+      if (i == 25) begin
+        check("passes allocated during the sweep", timed.cond_mispredicts(), 26);
+        check("gshare passes allocated during the sweep", timed_gshare.cond_mispredicts(), 26);
+      end
+    end
+    check("first pass after the sweep", timed.cond_mispredicts(), 27);
+    check("gshare first pass after the sweep", timed_gshare.cond_mispredicts(), 27);
+    check("the same passes without the sweep", unswept.cond_mispredicts() < 10, 1);
+  endtask
+
   // Program names from trace paths, and the list of random-data programs
   task automatic test_programs();
     check("program name", sq_ref_program_name("/x/progs/databranch.trace") == "databranch", 1);
@@ -1272,6 +1342,8 @@ module tb_ref;
     test_timing_edge(6);
     test_timing_edge(7);
     test_timing_cut();
+    test_timing_blocks();
+    test_timing_sweep();
     for (int build = 0; build < 2; build++) begin
       test_sizes(build[0]);
       test_folds(build[0]);
