@@ -1028,7 +1028,7 @@ is indexed by the branch's halfword address XOR the newest history bits, one per
 branch. Branch-heavy programs whose branches follow random data are reported but do not carry the
 gshare ratio, because no history predicts them.
 
-The reference model forms blocks from the committed stream, so it sees no wrong path. Both limits
+The reference model follows the committed stream, so it sees no wrong path. Both limits
 are scored at the design's update timing, because the design predicts up to 48 blocks ahead of
 their commit. A block is predicted from tables that hold the updates of exactly those blocks whose
 commit cycle plus a fixed commit-to-table latency L came before the block's allocation cycle. The
@@ -1042,6 +1042,19 @@ block, as the design's checkpoints restore them. An update that the design delay
 therefore counts against the design. For example, a loop branch that misses the BTB keeps
 mispredicting in every pass allocated before the first update lands, in the design and in the
 model alike.
+
+The model forms its blocks by the block rule from its own predictions. A block ends at the first
+CFI that the model predicts taken, at a taken CFI, at the cut or at the packet end, so after a
+wrong prediction of its own the next block starts at the correct target, as the back end's
+redirect starts the design's. The model also starts a block at every replay, trap return and
+fence.i restart that the testbench injects, and never takes a block start from the design. Each
+array's reset sweep writes one row per bank per cycle from the first cycle after reset, so it takes
+a quarter of the array's rows (256 cycles for the large build's BTB and TAGE tables, 128 for the
+small build's TAGE and bimodal arrays). Blocks allocated before the longest sweep ends predict
+fall-through in the model, and each array drops the update of every block committed before its own
+sweep ends. The timed gshare has the same block and sweep rules. The model leaves out the updates
+that bank conflicts hold past L and those that full queues drop, which are the losses that the 5 %
+limit bounds.
 
 The testbench takes each block's allocation cycle from a monitor bound to the FTQ's allocation
 port, and uses it only to time the models, never as an expected value. A netlist has no such
