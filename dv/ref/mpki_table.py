@@ -14,7 +14,7 @@ RANDOM_DATA = {"databranch", "deeprec", "bigloop", "loopcount", "looplong", "loo
 NO_RATIO_ROWS = {"uop_falsehit", "loop_one"}
 
 MEASURE = re.compile(
-    r"^MEASURE conditional MPKI \[(?P<row>[^\]]+)\]: RTL (?P<design>[0-9.]+), "
+    r"^MEASURE conditional MPKI \[[^\]]*TEST=(?P<row>\S+)[^\]]*\]: RTL (?P<design>[0-9.]+), "
     r"reference (?P<timed>[0-9.]+), gshare (?P<gshare>[0-9.]+) at the design's timing.*"
     r"instant update: reference (?P<instant>[0-9.]+), gshare [0-9.]+")
 
