@@ -22,65 +22,46 @@ targets below has had two rounds of work, and the figures are the best measured.
   8,333 of 8. The blocks average 7.17 micro-ops, under the 7.2 that the specification's delivery
   limit needs, so the loss comes from the program's closing blocks and not from a stall.
 - Conditional MPKI at most 5 % above the reference model, both scored at the design's update
-  timing with the loop predictor and the corrector on, is met on ``sort``, ``interp``,
-  ``treewalk``, ``deeprec``, ``bigloop``, ``dispatch``, ``uop_falsehit`` and the four loop and
-  corrector programs (``loopcount``, ``looplong``, ``loopskip``, ``scbias``) in both builds, and
-  on ``recurse_small``, ``bytecode_small`` (1.046) and ``bankloop_small``. It is missed on
-  ``recurse`` (1.066 times the reference), ``databranch`` (1.169 and 1.285), ``twosite`` (1.364 and
-  1.100), ``threebr`` (1.167 and 1.074), ``bytecode`` (1.150), ``bankloop`` (1.327) and
-  ``loop_one`` (4.0 and 1.7, 24 and 10 mispredicts against 6). The rows that miss name the model
-  limit in ``+known_miss``. Two rounds of work went into this limit. The second compared design and
-  model branch by branch (``PLUSARGS=+mpki_by_pc=10`` on a row) and traced these mechanisms, none
-  of which departs from the specification:
+  timing with the loop predictor and the corrector on, is met on every row that checks it except
+  ``databranch`` (1.059 times the reference), ``databranch_small`` (1.114), ``tage_toggle_small``
+  (1.194) and ``dispatch_nolpsc`` (1.111). These four name the model limit in ``+known_miss``. The
+  model forms its blocks from its own predictions, starts one at every injected replay, trap
+  return and restart, and has the reset sweep (specification, "Targets and how they are
+  measured"). Its earlier blocks, formed from the committed stream alone and without the sweep, had
+  ``recurse``, ``twosite``, ``threebr``, ``bytecode``, ``bankloop`` and ``loop_one`` miss the
+  limit too. Design and model compared branch by branch (``PLUSARGS=+mpki_by_pc=10`` on a row)
+  show these mechanisms:
 
-  - Reset sweep (``bankloop``, ``twosite``, ``loop_one``). The BTB and TAGE sweeps take 256 cycles
-    in the large build (128 small), and the BPU predicts fall-through and fetch goes ahead
-    meanwhile, so the programs' first passes are all back-end mispredicts and their updates are
-    dropped by rule (39 in ``bankloop``, 27 in ``twosite``, 35 in ``loop_one``). In ``bankloop``
-    every one of 15 branches gets its TAGE entry one taken pass later than in the model, which has no
-    sweep. A scratch copy of the RTL whose S0 waits for the sweeps gave ``bankloop`` 49 against 49
-    and ``twosite`` 12 against 12, but 69 against 55 on ``threebr`` and 146 to 464 more cycles from
-    reset, and it would change the plan's rule that fetch goes ahead during the sweep, so it was not
-    taken.
-  - Blocks that a redirect starts in mid-packet (``databranch``, ``scbias``). The model forms its
-    blocks from the committed stream and never starts one at a back-end redirect's fall-through. In
-    ``databranch`` 289 of the 1,084 executions of ``value < 32`` (PC 0x800000e4) are in blocks
-    that start at 0x800000e2 after a mispredict of the branch before it, and TAGE, indexed by the
-    block's start, trains them apart: 129 of them mispredict (44.6 %) against 19.5 % in blocks that
-    start at 0x800000e0, 284 against the model's 172 with both new predictors off. In ``scbias`` five
-    block starts share one packet's BTB set of four ways, one of them made by such a redirect, and
-    the block of the edge ``bltu`` at 0x800000fe misses the BTB about 300 times in 5,000, so that
-    branch mispredicts 639 times against 408 (the row still meets the limit at 1.032). A scratch
-    copy that kept those blocks out of the BTB brought it to 446 against 430. Letting such a block
-    write the BTB only into an empty way would need a change to the specification.
-  - Loop entries out of sync (``databranch``). A body branch mispredicts every few passes, and each
-    redirect takes the period-four branch ``(i & 3) == 1`` out of sync until its marker commits
-    (``LOOP_LOST`` 882 and 1,681), so the design mispredicts it 110 times against the model's 11
-    (200 against 10 small). The loop predictor alone removes 131 mispredicts in the design and 226
-    in the model (225 and 390 small). The corrector removes 31 in the design and 27 in the model
-    (11 and 14 small), so it is not the cause. Its update queues of two entries drop about 165
-    updates on this row, and a trial with four entries, over the flop cap, took mispredicts only
-    from 1,658 to 1,638.
-  - Late writes. Bank conflicts hold about 27 % of bimodal writes, 13 % of TAGE writes and 4 % of
-    BTB writes past the 6-cycle latency, as the specification allows. The model scored at 9 cycles
-    moves ``databranch`` from 23.33 to 23.37 and ``threebr`` from 0.90 to 0.93, so these cost little.
-  - ``threebr``, ``recurse`` and ``bytecode`` were not traced to one mechanism. On ``threebr`` the
-    extra mispredicts of its worst branch (22 against 18) are spread over three block starts. On
-    ``twosite``, ``bytecode`` and ``dispatch`` a few mispredicts decide the ratio.
+  - Loop entries out of sync (``databranch``, ``tage_toggle_small``). A body branch mispredicts
+    every few passes, and each redirect takes the entry of the period-four branch ``(i & 3) == 1``
+    (PC 0x800000ca) out of sync until its marker commits (``LOOP_LOST`` 882 large and 1,681 small).
+    The design mispredicts that branch 110 times against the model's 11 (200 against 10 small),
+    which is more than the whole excess of the large build (1,658 against 1,565) and 190 of the
+    small build's 240 (2,346 against 2,106). The rest of the small build's excess is spread over
+    the branches at 0x800000ba (876 against 849) and 0x800000de (630 against 612). With both
+    predictors off, ``databranch_nolpsc`` meets the limit at 1.006. ``tage_toggle_small`` runs the
+    same program in the small build with TAGE turned off at cycle 30,000, so an entry out of sync
+    leaves the branch to the bimodal base, and the more frequent redirects keep it out of sync
+    longer (``LOOP_DESYNC`` 8,801, ``LOOP_LOST`` 2,713). The design mispredicts the branch 698
+    times against the model's 10, more than its whole excess (4,109 against 3,441).
+  - ``dispatch_nolpsc`` mispredicts 20 times against the model's 18, a limit of 18.9. Both extra
+    mispredicts are of the branch at 0x800000ce, two passes apart late in the run (trace positions
+    508,418 and 508,431). They were not traced further. The same program with both predictors on
+    meets the limit at 0.944.
 
-  With the two predictors off, the ``_nolpsc`` rows miss by about as much (``recurse`` 1.056,
-  ``databranch`` 1.070, ``twosite`` 1.364, ``threebr`` 1.305, ``bytecode`` 1.151, ``dispatch``
-  1.111, ``bankloop`` 1.327).
 - At most 0.7 times the gshare of equal storage, scored at the same timing, is met on ``sort``
   (0.665 and 0.680), ``recurse``, ``treewalk``, ``interp``, ``twosite``, ``bytecode`` and
-  ``dispatch`` in both builds, and missed on ``threebr`` (1.086 and 1.000) and ``bankloop`` (1.625
-  and 1.000). The reference model misses it there too (0.93 in both builds, and 1.23 and 1.00), and
-  no direction predictor that keeps its state per branch can meet it. In ``bankloop`` 32 branches
-  are each taken for the first time in their loop's second pass, so such a predictor mispredicts
-  at least 32 times against a limit of 28. In ``threebr`` every remaining mispredict is a first
+  ``dispatch`` in both builds, and missed on ``threebr`` (0.984 and 1.000) and ``bankloop`` (1.477
+  and 1.026). The reference model misses it there too (1.016 and 0.982 on ``threebr``, 1.474 and
+  1.027 on ``bankloop``), and no direction predictor that keeps its state per branch can meet it.
+  In ``bankloop`` 32 branches are each taken for the first time in their loop's second pass, so
+  such a predictor mispredicts at least 32 times against a limit of about 31 (27 small). In the
+  large build the design and the model both mispredict 65 times, because the passes predicted
+  during the reset sweep mispredict as well. In ``threebr`` every remaining mispredict is a first
   visit to a history pattern, and a TAGE with unbounded tables of the same lengths over the same
-  base, updated at once, still mispredicts 44 times against a limit of 40.6. The alternatives
-  studied in the reference model are listed in the specification's direction-predictor section.
+  base, updated at once, still mispredicts 44 times against a limit of 40.6 in the small build
+  (44.8 large). The alternatives studied in the reference model are listed in the specification's
+  direction-predictor section.
 - Setup at the slow corner in the large build's layout (``make pnr``) is missed by 15.4 ps on this
   RTL, after three layouts in this round (best figure; the small build passes with +260.0 ps). The
   worst path runs from the row select of a BTB SRAM bank, through the way's tag compare and the hit,
@@ -153,16 +134,16 @@ Weaknesses
 - The boot block is allocated in the second cycle after reset, because S0 takes the boot PC from a
   flop that loads it in the first cycle.
 - The ``loop_one`` rows require an aged update to hold S0 and check their conditional mispredicts
-  against the reference model, but they miss that limit (24 and 10 mispredicts against 6, both
-  scored at the design's timing) and carry ``+known_miss=model``. The loss comes from the reset
-  sweep, which the reference model does not have. The loop is entered about 50 cycles after reset,
+  against the reference model, and meet that limit (24 mispredicts against the model's 27, and 10
+  against 10, both scored at the design's timing). The loop is entered about 50 cycles after reset,
   while the sweep still clears the BTB and TAGE (256 cycles, 128 small). Until it ends the BPU
   predicts fall-through and the BTB drops its updates, so every pass is a back-end mispredict of
   about ten cycles, and the passes predicted before the first BTB write after the sweep mispredict
-  too. These are 22 of the 24 mispredicts (8 of the 10), and the other two are the loop's exit and
-  a branch of the start-up code. From the first BTB hit on, the loop runs at one block per cycle
-  and the aged holds of S0 cost no mispredict. The repeating-mispredict case of review R15 would
-  therefore be reported as KNOWN with a count near the loop's 4,000 passes, not fail the run.
+  too, in the design and the model alike. These are 22 of the design's 24 mispredicts (8 of the
+  10), and the other two are the loop's exit and a branch of the start-up code. From the first BTB
+  hit on, the loop runs at one block per cycle and the aged holds of S0 cost no mispredict. The
+  repeating-mispredict case of review R15 would show a count near the loop's 4,000 passes and fail
+  the row.
 - A back-end redirect to a 32-bit branch or jump whose first half is the last halfword of a packet
   never gets a micro-op cache line, because a stub leaves out control-flow instructions, so it
   always takes the instruction-cache path. ``penalty_small`` reaches 7 cycles there and
