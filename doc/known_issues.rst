@@ -49,6 +49,14 @@ targets below has had two rounds of work, and the figures are the best measured.
     508,418 and 508,431). They were not traced further. The same program with both predictors on
     meets the limit at 0.944.
 
+- No row of the list injects replays or traps with an MPKI knob. A probe with replays and traps
+  injected (``PLUSARGS="+replay_rate=2 +trap_rate=1"``) on ``sort``, ``sort_small``, ``recurse``
+  and ``treewalk_small`` meets the model limit on all four (1.012, 1.023, 0.889 and 0.986), where
+  the model without its starts at the injected events gives 1.051 on ``sort`` and 1.515 on
+  ``recurse``. ``recurse`` then misses the gshare ratio (0.860): the design's MPKI rises from 1.80
+  to 2.68 and the gshare's stays at 3.11, because a gshare indexes by branch address and history,
+  not by block start.
+
 - At most 0.7 times the gshare of equal storage, scored at the same timing, is met on ``sort``
   (0.665 and 0.680), ``recurse``, ``treewalk``, ``interp``, ``twosite``, ``bytecode`` and
   ``dispatch`` in both builds, and missed on ``threebr`` (0.984 and 1.000) and ``bankloop`` (1.477
