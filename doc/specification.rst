@@ -1064,7 +1064,7 @@ block, for comparison only. ``make ref-mpki`` prints the instant-update figures 
 model and the gshare for each program and build from its committed trace, without the design. It
 also prints the timed figures for each program and build whose MPKI row has run, from the timing
 file that the row leaves in its run folder (the allocation and commit cycle of every committed
-block).
+block, the first cycle after reset and the injected block starts).
 
 The testbench measures every back-end redirect and puts it in one of three classes by the path of
 the target's own block. That is the block allocated after the named block ``k``, at ``k + 1``,
