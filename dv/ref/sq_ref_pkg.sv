@@ -918,7 +918,9 @@ package sq_ref_pkg;
   // trains the arrays. With instant update the tables hold the updates of every block before it.
   // A timed model keeps each update until the first block allocated more than the latency after
   // the update's commit, so a block sees exactly the updates that the rule lets it see. A block
-  // takes the allocation cycle of its first instruction and the commit cycle of its last.
+  // takes the allocation cycle of its first instruction and the commit cycle of its last. A timed
+  // block also ends at its own predicted-taken branch and before an injected start, and the timed
+  // model has the reset sweep, as the design's blocks do.
   class sq_ref_model extends sq_ref_predictor;
     local sq_ref_sizes_t sizes;
     local int unsigned fetch_bytes;
