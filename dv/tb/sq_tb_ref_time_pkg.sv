@@ -60,7 +60,9 @@ package sq_tb_ref_time_pkg;
   // The back end restarts fetch at that trace position. The starts it noted behind it are
   // fetched again, so they no longer hold.
   function automatic void restart_at(int trace_index);
-    foreach (starts[t]) if (t > trace_index) starts.delete(t);
+    int behind[$];
+    foreach (starts[t]) if (t > trace_index) behind.push_back(t);
+    foreach (behind[i]) starts.delete(behind[i]);
     starts[trace_index] = 1'b1;
   endfunction
 
