@@ -411,14 +411,17 @@ nothing and reads 0. The C header ``sw/sq_ifu_regs.h`` lists the same offsets.
      - committed conditional branches bound to a confident loop entry that was out of sync when
        the block was predicted
 
-A predictor whose enable bit is 0 makes no prediction reads and reports no hit, and goes on taking
-its commit updates, so it is trained when it is enabled again. Without the BTB or the micro-BTB the
+A table predictor whose enable bit is 0 makes no prediction reads and reports no hit, and goes on
+taking its commit updates, so it is trained when it is enabled again. The loop predictor is the
+exception, because its entries are in flops and hold speculative counts. Without the BTB or the micro-BTB the
 blocks run to their packet ends. Without the bimodal arrays the base direction is not taken.
 Without TAGE every conditional direction comes from the base. Without the return stack a return
 takes the BTB's target, and the stack goes on being pushed, popped and restored. Without the
 indirect predictor an indirect jump takes the BTB's target. Without the statistical corrector
-TAGE's direction is never inverted. Without the loop predictor no direction comes from it, while
-its entries go on advancing, recovering and training. A disabled micro-op cache hits on no
+TAGE's direction is never inverted. The loop predictor's enable stops its predictions only. Its lookups still
+match and bind entries and record their hits in the block's metadata, and its entries go on
+advancing, recovering, training and allocating, so LOOP_DESYNC and LOOP_LOST go on counting while
+LOOP_RIGHT and LOOP_WRONG stay still. A disabled micro-op cache hits on no
 lookup and fills nothing, and disabled prefetch makes no request. A change of an enable bit takes
 effect for the blocks that S0 or F0 takes after the write.
 
