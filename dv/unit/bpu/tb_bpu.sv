@@ -299,16 +299,9 @@ module tb;
     return packet_base(pc, FetchBytes) + 2 * (sq_vaddr_t'(end_offset) + 1);
   endfunction
 
-  // Reset is asserted at time 0, which may give the reset flops no edge, so they are checked from
-  // the second cycle of reset on
-  bit reset_edge_seen = 1'b0;
-
   always @(posedge clk) begin
     if (!rst_n) begin
-      if (reset_edge_seen) begin
-        check(!alloc_valid && !s2_valid && !redirect.valid, "BPU offers a block during reset");
-      end
-      reset_edge_seen <= 1'b1;
+      check(!alloc_valid && !s2_valid && !redirect.valid, "BPU offers a block during reset");
       cycle = 0;
       s1_busy = 1'b0;
       s2_busy = 1'b0;
@@ -322,7 +315,6 @@ module tb;
       redirect_prev = 1'b0;
       foreach (blocks[i]) blocks[i].fired = 1'b0;
     end else begin
-      reset_edge_seen <= 1'b0;
       cycle++;
       // The boot PC is sampled in the first cycle after reset, and S0 offers nothing then
       if (cycle == 1) begin
@@ -722,7 +714,10 @@ module tb;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    rst_n = 1'b0;
+
+    // Reset falls after time 0, so that the asynchronous reset has an edge before the first clock
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     boot_pc = PcA;
     alloc_ready = 1'b1;
     ubtb_enable = 1'b1;
