@@ -2,15 +2,17 @@
 # Apply rows of the mutant table to copies of the work tree and run the test that each row names.
 # Usage: run.sh [--ci] [ID...]   (every row when no ID is given; --ci skips rows whose file is not
 # in rtl/ yet). A test is a row of dv/unit/tests.list, run by dv/run_unit.sh, or else a row of
-# dv/tests/list, run through dv/dv.mk. Exits non-zero when a row survives without a waiver.
+# dv/tests/list, run through dv/dv.mk. JOBS rows run side by side (nproc by default), each on its
+# own copy of the tree. Exits non-zero when a row survives without a waiver.
 set -uo pipefail
 
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 table=${MUTANT_TABLE:-$here/table.tsv}
 out=$(realpath -m "${MUTANT_OUT:-$root/build/mutants}")
-jobs=${MUTANT_JOBS:-$(nproc)}
+jobs=${JOBS:-$(nproc)}
 time_limit=${MUTANT_TIMEOUT:-500}
+build_limit=${MUTANT_BUILD_TIMEOUT:-1800}
 started=$SECONDS
 
 ci=0
@@ -53,10 +55,58 @@ for test_name in $(cut -f7 <<< "$rows" | sort -u); do
   fi
 done
 
-# One job: a baseline (base:TEST) or a row; leaves its result in DIR/result
+# The testbench build of a tree, then one top-level test on it; each prints passed, failed,
+# timed out or not built. The build has a time limit of its own, because a Verilator build of the
+# whole testbench can take longer than any run on a loaded machine.
+top_make() {
+  local tree=$1 test_name=$2
+  shift 2
+  make --no-print-directory -C "$tree" -f dv/dv.mk "TEST=$test_name" "DV_OUT=$tree/build/dv" \
+    "VENV=$out/dv/venv" "PROGS=$out/dv/progs" "JOBS=2" "$@"
+}
+
+build_top() {
+  local tree=$1 test_name=$2 dir=$3 status
+  timeout "$build_limit" bash -c 'top_make "$@"' _ "$tree" "$test_name" dv-sim > "$dir/build.log" 2>&1
+  status=$?
+  [ $status -eq 0 ] && echo built || ([ $status -eq 124 ] && echo "timed out" || echo "not built")
+}
+
+run_top() {
+  local tree=$1 test_name=$2 dir=$3 status
+  timeout "$time_limit" bash -c 'top_make "$@"' _ "$tree" "$test_name" run > "$dir/run.log" 2>&1
+  status=$?
+  [ $status -eq 0 ] && echo passed || ([ $status -eq 124 ] && echo "timed out" || echo failed)
+}
+
+# The baselines of the top-level tests of one build (basetop:BUILD) share one tree and one
+# testbench build, because the pristine tree builds the same testbench for each of them
+run_top_baselines() {
+  local build=$1 test_name dir built tree=$out/basetop-$1/tree
+  mkdir -p "$out/basetop-$build"
+  cp -a "$out/tree" "$tree"
+  for test_name in $(awk -v build="$build" '$2 == build { print $1 }' "$out/top-tests"); do
+    dir=$out/base-$test_name
+    mkdir -p "$dir"
+    built=${built:-$(build_top "$tree" "$test_name" "$out/basetop-$build")}
+    if [ "$built" = built ]; then
+      run_top "$tree" "$test_name" "$dir" > "$dir/result"
+    else
+      echo "$built" > "$dir/result"
+    fi
+    printf 'run.sh: %-16s %-10s %4ss\n' "base:$test_name" "$(cat "$dir/result")" $SECONDS
+  done
+  rm -rf "$tree"
+}
+
+# One job: the top-level baselines of a build, a unit test's baseline (base:TEST) or a row; leaves
+# each result in DIR/result
 run_job() {
   local job=$1 dir test_name file line old new placed status tree
-  if [[ $job == base:* ]]; then
+  if [[ $job == basetop:* ]]; then
+    run_top_baselines "${job#basetop:}"
+    return
+  elif [[ $job == base:* ]]; then
     test_name=${job#base:}
     dir=$out/base-$test_name
   else
@@ -94,29 +144,29 @@ run_job() {
       result="not built"
     fi
   else
-    local dv=(-C "$tree" -f dv/dv.mk "TEST=$test_name" "DV_OUT=$tree/build/dv" "VENV=$out/dv/venv"
-      "PROGS=$out/dv/progs" "JOBS=2")
-    timeout "$time_limit" make --no-print-directory "${dv[@]}" dv-sim > "$dir/build.log" 2>&1
-    status=$?
-    if [ $status -ne 0 ]; then
-      result=$([ $status -eq 124 ] && echo "timed out" || echo "not built")
-    else
-      timeout "$time_limit" make --no-print-directory "${dv[@]}" run > "$dir/run.log" 2>&1
-      status=$?
-      result=$([ $status -eq 0 ] && echo passed || ([ $status -eq 124 ] && echo "timed out" || echo failed))
-    fi
+    result=$(build_top "$tree" "$test_name" "$dir")
+    [ "$result" = built ] && result=$(run_top "$tree" "$test_name" "$dir")
   fi
   echo "$result" > "$dir/result"
   rm -rf "$tree"
   printf 'run.sh: %-16s %-10s %4ss\n' "$job" "$result" $SECONDS
 }
-export -f run_job is_unit_test
-export here out time_limit root
+export -f run_job top_make build_top run_top run_top_baselines is_unit_test
+export here out time_limit build_limit root
+
+# Top-level tests of the rows with their builds
+for test_name in $(cut -f7 <<< "$rows" | sort -u); do
+  is_unit_test "$test_name" && continue
+  awk -v name="$test_name" '$1 == name { print $1, ($3 == "" ? "large" : $3); exit }' "$root/dv/tests/list"
+done > "$out/top-tests"
 
 # Baselines and rows in one pool, top-level tests first because they build longest
 {
+  for build in $(awk '{ print $2 }' "$out/top-tests" | sort -u); do
+    echo "0 basetop:$build"
+  done
   for test_name in $(cut -f7 <<< "$rows" | sort -u); do
-    is_unit_test "$test_name" && echo "1 base:$test_name" || echo "0 base:$test_name"
+    is_unit_test "$test_name" && echo "1 base:$test_name"
   done
   while IFS=$'\t' read -r id _ _ _ _ _ test_name _; do
     is_unit_test "$test_name" && echo "1 $id" || echo "0 $id"
