@@ -22,17 +22,19 @@ tool-pnr:
 	done; \
 	exit $$status
 
-# Netlist and stages for the equivalence check
+# Netlist and stages for the equivalence check, with its flops, macros and cell area
 tool-pnr-synth-%:
 	@rm -rf $(PNR_DIR)/$*/syn && mkdir -p $(PNR_DIR)/$*/syn
 	TMPDIR=/tmp $(GATESYN) --top sq_ifu_$* \
 		$(foreach l,$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS),--lib $(l)) \
 		$(GATESYN_DONT_USE) --threads $(PNR_CORES) --sdc syn/sq_ifu.sdc --same-polarity \
-		--stages $(PNR_DIR)/$*/syn/stages \
+		--stages $(PNR_DIR)/$*/syn/stages --stat $(PNR_DIR)/$*/syn/cells.txt \
 		-o $(PNR_DIR)/$*/syn/sq_ifu_$*.v -F $(RTL_DIR)/sq_ifu.f \
 		> $(PNR_DIR)/$*/syn/synth.log 2>&1 || { tail -40 $(PNR_DIR)/$*/syn/synth.log; exit 1; }
 	@grep -E 'FLOW-040' $(PNR_DIR)/$*/syn/synth.log
-	@$(call area-report,$*,$(PNR_DIR)/$*/syn,make pnr)
+	@$(PYTHON) tools/synth_report.py --build $* --top sq_ifu_$* --flat-log $(PNR_DIR)/$*/syn/synth.log \
+		--flat-stat $(PNR_DIR)/$*/syn/cells.txt --macro-lib $(ASAP7_MACRO_LIBS) --source "make pnr" \
+		> $(PNR_DIR)/$*/syn/synth.txt; status=$$?; cat $(PNR_DIR)/$*/syn/synth.txt; exit $$status
 
 # Stock flow to the final report; the timing of every step goes to flow.log. The router's repair
 # otherwise stops early on every path once one path looks out of reach, so PNR_CLOSE_REACHABLE has
@@ -49,7 +51,7 @@ tool-pnr-flow-%:
 
 tool-pnr-check-%:
 	$(PYTHON) syn/pnr/check_reports.py --design sq_ifu_$* \
-		--flow $(PNR_DIR)/$*/flow --variant base --synth-area $(PNR_DIR)/$*/syn/area.txt \
+		--flow $(PNR_DIR)/$*/flow --variant base --synth-area $(PNR_DIR)/$*/syn/synth.txt \
 		> $(PNR_DIR)/$*/check.txt; \
 	status=$$?; cat $(PNR_DIR)/$*/check.txt; exit $$status
 

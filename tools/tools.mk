@@ -19,14 +19,19 @@ GATESYN_DONT_USE := --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-us
 # that the static timer sees the loads of the macro address and data nets.
 GATESYN_FIGURES := --figures 'pin_trees 16'
 
-# Macro and cell area of a netlist, in total and per unit, which must add up to the area of
-# gatesyn's summary line. $(call area-report,BUILD,FOLDER,COMMAND) reads sq_ifu_BUILD.v and
-# synth.log in FOLDER and writes area.txt there.
-area-report = area=$$(sed -nE 's/.*\[FLOW-040\] .* area ([0-9.]+);.*/\1/p' $(2)/synth.log); \
-	if [ -z "$$area" ]; then echo "area: no area in $(2)/synth.log" >&2; exit 1; fi; \
-	$(PYTHON) syn/area_report.py --build $(1) --netlist $(2)/sq_ifu_$(1).v --source "$(3)" \
-		--cell-lib $(ASAP7_CELL_LIBS) --macro-lib $(ASAP7_MACRO_LIBS) --expect-total $$area \
-		> $(2)/area.txt; status=$$?; cat $(2)/area.txt; exit $$status
+# Units of the per-unit split, by instance path below the core, the core first. Each is kept as a
+# module (sq_ and the instance name without u_) in the second synthesis run.
+SYNTH_UNITS := u_ifu u_bpu u_bpu.u_bim u_bpu.u_btb u_bpu.u_hist u_bpu.u_ind u_bpu.u_loop \
+	u_bpu.u_ras u_bpu.u_sc u_bpu.u_tage u_bpu.u_ubtb u_decode u_f2_reg u_fetch u_fetch.u_icache \
+	u_fetch.u_itlb u_fetch.u_uopc u_ftq u_pd_align u_pd_align.u_align u_pd_align.u_predecode \
+	u_regs u_uopq
+SYNTH_KEEP := $(foreach u,$(SYNTH_UNITS),--keep sq_$(patsubst u_%,%,$(lastword $(subst ., ,$(u)))))
+
+# One synthesis run of build $(1) at the slow corner; $(2) holds the extra options
+gatesyn-run = PRE_LAYOUT_TIMING=1 TMPDIR=/tmp $(GATESYN) --top sq_ifu_$(1) \
+	$(foreach l,$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS),--lib $(l)) \
+	$(GATESYN_DONT_USE) $(GATESYN_FIGURES) --threads $(NPROC) --sdc syn/sq_ifu.sdc --same-polarity \
+	$(2) -F $(RTL_DIR)/sq_ifu.f
 
 # elab: the whole design is read and built; latches, combinational loops, undriven and
 # multiply driven nets are refused. The macro models are trusted stand-ins for the library cells.
@@ -40,22 +45,22 @@ tool-elab-%:
 	@grep -E '^(ERROR|Warning)' $(BUILD_DIR)/elab/$*/lint.log || true
 	@tools/check_elab.sh $(BUILD_DIR)/elab/$*/lint.log
 
-# synth: full-size synthesis at the slow corner; the register count is the flop figure, and the
-# netlist gives the macro and cell area per unit. The netlist is then timed by the static timer
-# against the same constraints. Both run before placement, which the constraints are told by
-# PRE_LAYOUT_TIMING.
+# synth: full-size flat synthesis at the slow corner. Its register count is the flop figure and
+# its cell report gives the macro and standard-cell area. A second run keeps the unit modules, and
+# its cell report gives the split per unit, beside the flat figures. The flat netlist is then timed
+# by the static timer against the same constraints. All run before placement, which the
+# constraints are told by PRE_LAYOUT_TIMING.
 .PHONY: tool-synth-%
 tool-synth-%:
 	@mkdir -p $(BUILD_DIR)/syn/$*
-	PRE_LAYOUT_TIMING=1 TMPDIR=/tmp $(GATESYN) --top sq_ifu_$* \
-		$(foreach l,$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS),--lib $(l)) \
-		$(GATESYN_DONT_USE) $(GATESYN_FIGURES) --threads $(NPROC) --sdc syn/sq_ifu.sdc --same-polarity \
-		-o $(BUILD_DIR)/syn/$*/sq_ifu_$*.v -F $(RTL_DIR)/sq_ifu.f \
+	$(call gatesyn-run,$*,-o $(BUILD_DIR)/syn/$*/sq_ifu_$*.v --stat $(BUILD_DIR)/syn/$*/cells.txt) \
 		> $(BUILD_DIR)/syn/$*/synth.log 2>&1 || { tail -40 $(BUILD_DIR)/syn/$*/synth.log; exit 1; }
-	@tools/flop_report.sh $(BUILD_DIR)/syn/$*/synth.log $* $(BUILD_DIR)/syn/$*/sq_ifu_$*.v \
-		> $(BUILD_DIR)/syn/$*/flops.txt
-	@cat $(BUILD_DIR)/syn/$*/flops.txt
-	@$(call area-report,$*,$(BUILD_DIR)/syn/$*,make synth)
+	$(call gatesyn-run,$*,$(SYNTH_KEEP) --stat $(BUILD_DIR)/syn/$*/unit_cells.txt) \
+		> $(BUILD_DIR)/syn/$*/synth_units.log 2>&1 || { tail -40 $(BUILD_DIR)/syn/$*/synth_units.log; exit 1; }
+	@$(PYTHON) tools/synth_report.py --build $* --top sq_ifu_$* --flat-log $(BUILD_DIR)/syn/$*/synth.log \
+		--flat-stat $(BUILD_DIR)/syn/$*/cells.txt --hier-stat $(BUILD_DIR)/syn/$*/unit_cells.txt \
+		--macro-lib $(ASAP7_MACRO_LIBS) --units $(SYNTH_UNITS) > $(BUILD_DIR)/syn/$*/synth.txt; \
+		status=$$?; cat $(BUILD_DIR)/syn/$*/synth.txt; exit $$status
 	@PRE_LAYOUT_TIMING=1 STA_LIBS="$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)" \
 		STA_NETLIST=$(BUILD_DIR)/syn/$*/sq_ifu_$*.v STA_TOP=sq_ifu_$* STA_SDC=syn/sq_ifu.sdc \
 		STA_PATHS=$(STA_PATHS) \
