@@ -68,7 +68,7 @@ def parse_final_checks(text):
 def synthesis_macros(text):
     found = re.findall(r"^build \S+: (\d+) SRAM macros, ([0-9.]+) um\^2", text, re.MULTILINE)
     if not found:
-        raise ReportError("no macro count in the synthesis area report")
+        raise ReportError("no macro count in the synthesis report")
     return int(found[-1][0])
 
 
@@ -105,7 +105,7 @@ def main():
     parser.add_argument("--variant", default="base")
     parser.add_argument("--platform", default="asap7")
     parser.add_argument("--synth-area", type=Path,
-                        help="area report of the synthesized netlist, whose macro count must match")
+                        help="synthesis report of the netlist, whose macro count must match")
     args = parser.parse_args()
 
     tail = Path(args.platform) / args.design / args.variant
