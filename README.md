@@ -108,15 +108,25 @@ gave byte-identical synthesized and routed netlists. The flop, area and timing f
 `make synth` and the gate-level rows of `make gate` come from that RTL before the last change. The line for the loop predictor and corrector
 compares the RTL with the two added against release 1.0's (see the known issues).
 
-The area figures of synthesis are Liberty areas of the synthesized netlist. `make synth` prints the
-SRAM macros by name with their count and area, and the standard-cell area in total and per unit.
-A unit is an instance below the core, split as the flop count splits them, and `u_ifu` is the
-core's own logic. Flops and macros belong to the unit of their instance path. The netlist is flat,
-so every other cell is given to the unit that most of its loads belong to, or, if it drives only
-output ports, to the unit of most of its drivers. Logic that one unit computes for another is thus
-counted in the unit that reads it. The area report fails when its total differs from the area that
-synthesis gives, or when the units do not add up to it. Each line of the area report gives one row
-of the tables below.
+The flop, macro and area figures of synthesis come from the synthesis tool's own cell report of the
+full-size flat run, which is also the run whose flop count is checked against the limit and whose
+netlist is timed. `make synth` prints the SRAM macros by name with their count and area, and the
+standard-cell area in total. For the split per unit it runs synthesis a second time with the same
+options but with every unit kept as a module of its own, and takes each unit's cells from that
+run's cell report. A unit is an instance below the core (`u_bpu.u_bim` is the BIM inside `u_bpu`),
+and its row holds the unit's own cells without those of the units inside it. `u_ifu` is the core's
+own logic and `top` the few cells of the build's top module. `make synth` also prints the macros of
+each unit, which are those of its SRAM wrappers.
+
+Logic is not optimized across a kept border, so the per-unit run gives slightly different totals
+from the flat run. The unit table gives both totals, and the results table and the macro table give
+the flat run's. In the large build the units hold 1,032.4 µm² (2.4 %) less standard-cell area and
+16 more flops than the flat run, and in the small build 548.9 µm² (2.4 %) less and 29 more flops.
+Both runs have the same macros. The unit table comes from `make synth` of this RTL, whose flat run
+gave the flop, macro and area figures above again. The report fails when a line of either cell
+report cannot be parsed, a section is missing, a module's cell lines do not add up to its own count
+and area, the flat report's flops or area differ from the synthesis summary, a unit is missing from
+the per-unit run or the units do not add up to that run's total.
 
 After layout, `make pnr` prints the macro footprint of the LEF views and the standard-cell area,
 which then holds the buffers of timing repair and of the clock tree (the results table above).
@@ -133,29 +143,32 @@ which then holds the buffers of timing repair and of the clock tree (the results
 
 | unit | large: standard-cell area, flops | small: standard-cell area, flops |
 |---|---|---|
-| `u_bpu` | 2,319.8 µm², 1,014 | 1,471.6 µm², 825 |
-| `u_bpu.u_bim` | 1,045.1 µm², 707 | 694.2 µm², 436 |
-| `u_bpu.u_btb` | 1,315.9 µm², 436 | 1,097.5 µm², 393 |
-| `u_bpu.u_hist` | 2,661.7 µm², 1,232 | 615.4 µm², 392 |
-| `u_bpu.u_ind` | 1,141.8 µm², 594 | 1,000.0 µm², 579 |
-| `u_bpu.u_loop` | 2,874.7 µm², 2,218 | 1,285.3 µm², 1,065 |
-| `u_bpu.u_ras` | 1,013.7 µm², 1,515 | 524.8 µm², 761 |
-| `u_bpu.u_sc` | 875.2 µm², 374 | 868.8 µm², 350 |
-| `u_bpu.u_tage` | 4,002.6 µm², 1,417 | 2,546.5 µm², 943 |
-| `u_bpu.u_ubtb` | 1,568.3 µm², 2,565 | 640.7 µm², 996 |
-| `u_decode` | 807.5 µm², 379 | 323.5 µm², 186 |
-| `u_f2_reg` | 601.3 µm², 434 | 289.4 µm², 303 |
-| `u_fetch` | 1,536.6 µm², 321 | 1,028.1 µm², 315 |
-| `u_fetch.u_icache` | 1,177.2 µm², 1,418 | 772.2 µm², 897 |
-| `u_fetch.u_itlb` | 1,606.1 µm², 3,478 | 808.8 µm², 1,781 |
-| `u_fetch.u_uopc` | 2,671.2 µm², 3,320 | 1,596.8 µm², 2,064 |
-| `u_ftq` | 4,306.9 µm², 7,014 | 2,908.3 µm², 4,562 |
-| `u_ifu` | 267.1 µm², 62 | 203.9 µm², 62 |
-| `u_pd_align.u_align` | 137.6 µm², 297 | 76.8 µm², 161 |
-| `u_pd_align.u_predecode` | 98.4 µm², 141 | 99.6 µm², 143 |
-| `u_regs` | 643.9 µm², 878 | 681.8 µm², 878 |
-| `u_uopq` | 11,193.1 µm², 3,723 | 3,286.6 µm², 1,877 |
-| total | 43,865.7 µm², 33,537 | 22,820.3 µm², 19,969 |
+| `u_bpu` | 677.4 µm², 1,016 | 623.6 µm², 827 |
+| `u_bpu.u_bim` | 1,014.7 µm², 707 | 681.3 µm², 436 |
+| `u_bpu.u_btb` | 1,284.6 µm², 436 | 860.1 µm², 393 |
+| `u_bpu.u_hist` | 2,821.7 µm², 1,232 | 597.8 µm², 392 |
+| `u_bpu.u_ind` | 916.4 µm², 594 | 844.2 µm², 579 |
+| `u_bpu.u_loop` | 3,173.8 µm², 2,218 | 1,453.1 µm², 1,065 |
+| `u_bpu.u_ras` | 1,130.5 µm², 1,515 | 582.2 µm², 761 |
+| `u_bpu.u_sc` | 907.1 µm², 374 | 897.9 µm², 350 |
+| `u_bpu.u_tage` | 4,080.8 µm², 1,417 | 2,553.7 µm², 943 |
+| `u_bpu.u_ubtb` | 1,970.7 µm², 2,565 | 814.7 µm², 996 |
+| `u_decode` | 607.0 µm², 379 | 261.5 µm², 188 |
+| `u_f2_reg` | 236.9 µm², 435 | 167.4 µm², 307 |
+| `u_fetch` | 295.7 µm², 322 | 241.7 µm², 322 |
+| `u_fetch.u_icache` | 1,637.1 µm², 1,419 | 1,009.5 µm², 898 |
+| `u_fetch.u_itlb` | 2,064.4 µm², 3,478 | 1,056.5 µm², 1,781 |
+| `u_fetch.u_uopc` | 3,173.9 µm², 3,320 | 1,833.7 µm², 2,065 |
+| `u_ftq` | 5,554.1 µm², 7,016 | 3,675.2 µm², 4,567 |
+| `u_ifu` | 145.6 µm², 62 | 112.5 µm², 62 |
+| `u_pd_align` | 2.4 µm², 0 | 1.4 µm², 0 |
+| `u_pd_align.u_align` | 692.2 µm², 298 | 283.5 µm², 162 |
+| `u_pd_align.u_predecode` | 796.5 µm², 141 | 409.3 µm², 143 |
+| `u_regs` | 683.2 µm², 878 | 685.7 µm², 878 |
+| `u_uopq` | 8,963.1 µm², 3,731 | 2,621.6 µm², 1,883 |
+| `top` | 3.5 µm², 0 | 3.3 µm², 0 |
+| total of the per-unit run | 42,833.4 µm², 33,553 | 22,271.4 µm², 19,998 |
+| flat run (results table) | 43,865.7 µm², 33,537 | 22,820.3 µm², 19,969 |
 
 Conditional mispredicts per 1,000 instructions (`make test`). The limits are at most 5 % above the
 reference model and at most 0.7 times the gshare of equal storage, both scored at the design's
@@ -212,7 +225,7 @@ make test     # unit tests, top-level list under Verilator, tagged rows under th
 make coverage # line and branch coverage of rtl/ and the corner cases, from make test's runs
 make formal   # proofs of the update queue, MSHRs, return stack and FTQ order, and their benches
 make mutants  # the mutant table, each row on a copy of the tree
-make synth    # full-size synthesis, flops and area per unit, static timing of the netlist
+make synth    # full-size flat synthesis and a per-unit run: flops, macros and area, static timing
 make ref-mpki # reference model and gshare MPKI from the committed traces alone
 make gate     # both builds synthesized, one top-level row each on the netlist, from X
 make pnr      # layout of both builds at both corners, report check, equivalence with the RTL
