@@ -106,7 +106,9 @@ targets below has had two rounds of work, and the figures are the best measured.
 - ``.ci/run`` took 52 minutes in a clean clone of this RTL, on a machine that ran both layouts, a
   synthesis and the gate-level test at the same time, against the half hour that CI aims at. The
   proofs now run beside the tests. The mutants took 848 s of it. The rows run once, instrumented
-  for coverage.
+  for coverage. The top-level baselines of the mutant run now share one testbench build, the
+  mutants start beside the coverage report, and lint runs beside elaboration. A whole ``.ci/run``
+  has not been timed since.
 - The plan's flop line for history buffer, folds, return stack and checkpoint copies is 1.5 Kbit
   in the small build; the design uses 1,537 bits plus 49 for S2's return-stack action. The build's
   total stays under its 24 Kbit limit.
