@@ -250,7 +250,8 @@ run prints its corner-case counters on a `MEASURE corner cases` line. `make form
 properties of four units at small sizes and runs each property as a concurrent assertion in both
 simulators; `dv/formal/README.rst` says what is proved, at which depth, and what is not.
 `make mutants` applies each deliberate one-line fault of `dv/mutants/table.tsv` to a copy of the
-tree and runs the test named for it. Its 34 rows are 30 drawn over the units of release 1.0 and
+tree and runs the test named for it, as many rows side by side as `JOBS` says (`nproc` by
+default), each with its own build folder. Its 34 rows are 30 drawn over the units of release 1.0 and
 four over the loop predictor and the corrector; 32 are caught, and the two waived rows only change
 a check or an elaboration-time configuration test, with the reasons in the table.
 
