@@ -108,7 +108,10 @@ targets below has had two rounds of work, and the figures are the best measured.
   proofs now run beside the tests. The mutants took 848 s of it. The rows run once, instrumented
   for coverage. The top-level baselines of the mutant run now share one testbench build, the
   mutants start beside the coverage report, and lint runs beside elaboration. A whole ``.ci/run``
-  has not been timed since.
+  has not been timed since. On a machine whose load stood near 40 on 8 cores, the mutant run with
+  ``JOBS=3`` exceeded the 1,800 s limit of the top-level testbench build and, once, the 500 s limit
+  of a unit-test row, which holds the bench build too. A time-out is never a kill, so such a run
+  fails, and the mutants must run on a machine with cores to spare.
 - The plan's flop line for history buffer, folds, return stack and checkpoint copies is 1.5 Kbit
   in the small build; the design uses 1,537 bits plus 49 for S2's return-stack action. The build's
   total stays under its 24 Kbit limit.
