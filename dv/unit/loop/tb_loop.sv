@@ -18,16 +18,18 @@ module tb;
   logic enable;
   logic lookup_valid;
   sq_vaddr_t lookup_pc;
-  sq_br_slot_t [1:0] lookup_slots;
-  logic [1:0] lookup_use;
-  logic [1:0] lookup_dir;
-  sq_loop_meta_t lookup_meta;
+  logic [PacketHw-1:0] lookup_use;
+  logic [PacketHw-1:0] lookup_conf;
+  logic [PacketHw-1:0] lookup_dir;
+  logic stage;
   logic advance_valid;
-  sq_ftq_ptr_t advance_ptr;
-  sq_pred_t advance_pred;
+  sq_ftq_ptr_t s2_ptr;
+  sq_pred_t s2_pred;
+  sq_loop_meta_t s2_meta;
   logic restore_valid;
   sq_ftq_ptr_t restore_ptr;
   sq_loop_meta_t restore_meta;
+  sq_vaddr_t restore_pc;
   sq_hw_t restore_end;
   logic restore_taken;
   logic restore_empty;
@@ -48,16 +50,18 @@ module tb;
       .enable_i       (enable),
       .lookup_valid_i (lookup_valid),
       .lookup_pc_i    (lookup_pc),
-      .lookup_slots_i (lookup_slots),
       .lookup_use_o   (lookup_use),
+      .lookup_conf_o  (lookup_conf),
       .lookup_dir_o   (lookup_dir),
-      .lookup_meta_o  (lookup_meta),
+      .stage_i        (stage),
       .advance_valid_i(advance_valid),
-      .advance_ptr_i  (advance_ptr),
-      .advance_pred_i (advance_pred),
+      .s2_ptr_i       (s2_ptr),
+      .s2_pred_i      (s2_pred),
+      .s2_meta_o      (s2_meta),
       .restore_valid_i(restore_valid),
       .restore_ptr_i  (restore_ptr),
       .restore_meta_i (restore_meta),
+      .restore_pc_i   (restore_pc),
       .restore_end_i  (restore_end),
       .restore_taken_i(restore_taken),
       .restore_empty_i(restore_empty),
@@ -84,7 +88,12 @@ module tb;
   int unsigned cycles;
   string test_name;
 
-  // What the design gave in the last cycle
+  // What the design gave: the S2 selection of the BPU from its registered S1 results, and the
+  // S2 metadata of the last cycle
+  logic [PacketHw-1:0] held_use;
+  logic [PacketHw-1:0] held_conf;
+  logic [PacketHw-1:0] held_dir;
+  int unsigned held_start;
   logic [1:0] seen_use;
   logic [1:0] seen_dir;
   sq_loop_meta_t seen_meta;
@@ -154,6 +163,7 @@ module tb;
 
   function automatic sq_pred_t pred_of(sq_br_slot_t [1:0] slots, bit taken, int unsigned end_offset);
     sq_pred_t pred;
+    pred = '0;
     pred.taken = taken;
     pred.end_offset = sq_hw_t'(end_offset);
     pred.slots = slots;
@@ -163,16 +173,18 @@ module tb;
   // Idle values of every input, with fields under a low valid left random
   function automatic void clear_inputs();
     in.lookup_valid = 1'b0;
+    in.stage = 1'b0;
+    in.s2_valid = 1'b0;
     in.advance_valid = 1'b0;
     in.restore_valid = 1'b0;
     in.retire_valid = 1'b0;
     in.update = '0;
     in.lookup_pc = {$urandom, $urandom};
-    in.lookup_slots = $bits(in.lookup_slots)'($urandom);
-    in.advance_ptr = $bits(in.advance_ptr)'($urandom);
-    in.advance_pred = $bits(in.advance_pred)'($urandom);
+    in.s2_ptr = $bits(in.s2_ptr)'($urandom);
+    in.s2_pred = $bits(in.s2_pred)'({$urandom, $urandom, $urandom});
     in.restore_ptr = $bits(in.restore_ptr)'($urandom);
-    in.restore_meta = $bits(in.restore_meta)'($urandom);
+    in.restore_meta = $bits(in.restore_meta)'({$urandom, $urandom, $urandom});
+    in.restore_pc = {$urandom, $urandom};
     in.restore_end = 4'($urandom);
     in.restore_taken = 1'($urandom);
     in.restore_empty = 1'($urandom);
@@ -185,13 +197,14 @@ module tb;
     enable = in.enable;
     lookup_valid = in.lookup_valid;
     lookup_pc = in.lookup_pc;
-    lookup_slots = in.lookup_slots;
+    stage = in.stage;
     advance_valid = in.advance_valid;
-    advance_ptr = in.advance_ptr;
-    advance_pred = in.advance_pred;
+    s2_ptr = in.s2_ptr;
+    s2_pred = in.s2_pred;
     restore_valid = in.restore_valid;
     restore_ptr = in.restore_ptr;
     restore_meta = in.restore_meta;
+    restore_pc = in.restore_pc;
     restore_end = in.restore_end;
     restore_taken = in.restore_taken;
     restore_empty = in.restore_empty;
@@ -201,147 +214,154 @@ module tb;
     youngest_ptr = in.youngest;
   endtask
 
-  function automatic bit lookup_differs(lookup_out_t expected);
+  // S2 metadata against the model's, other_dir aside (the BPU fills it); exit_seen only means
+  // something in a record saved out of sync, and the leading slot's fields only with a hit there
+  function automatic bit meta_differs(sq_loop_meta_t seen, sq_loop_meta_t expected);
     bit bad;
-    bad = lookup_use !== expected.use_slot || lookup_meta.cp !== expected.meta.cp ||
-        lookup_meta.hit !== expected.meta.hit;
-    for (int s = 0; s < 2; s++) if (expected.use_slot[s] && lookup_dir[s] !== expected.dir[s]) bad = 1;
-
-    // Checkpoint of the chosen entry; exit_seen only means something out of sync, and the
-    // prediction fields only for a bound entry
-    if (expected.meta.cp) begin
-      if (lookup_meta.entry !== expected.meta.entry || lookup_meta.spec !== expected.meta.spec ||
-          lookup_meta.in_sync !== expected.meta.in_sync)
-        bad = 1;
-      if (!expected.meta.in_sync && lookup_meta.exit_seen !== expected.meta.exit_seen) bad = 1;
-    end
-    if (expected.meta.hit &&
-        (lookup_meta.slot !== expected.meta.slot ||
-         lookup_meta.confident !== expected.meta.confident ||
-         lookup_meta.avail !== expected.meta.avail || lookup_meta.used !== expected.meta.used))
+    bad = seen.hit !== expected.hit;
+    for (int s = 0; s < 2; s++) if (expected.hit[s] && seen.entry[s] !== expected.entry[s]) bad = 1;
+    if (expected.hit[expected.slot] &&
+        (seen.slot !== expected.slot || seen.confident !== expected.confident ||
+         seen.avail !== expected.avail || seen.used !== expected.used))
       bad = 1;
-    if (expected.meta.avail && lookup_meta.dir !== expected.meta.dir) bad = 1;
+    if (expected.hit[expected.slot] && expected.avail && seen.dir !== expected.dir) bad = 1;
+    for (int i = 0; i < 2; i++) begin
+      if (seen.cp[i].valid !== expected.cp[i].valid) bad = 1;
+      if (!expected.cp[i].valid) continue;
+      if (seen.cp[i].entry !== expected.cp[i].entry || seen.cp[i].spec !== expected.cp[i].spec ||
+          seen.cp[i].in_sync !== expected.cp[i].in_sync)
+        bad = 1;
+      if (!expected.cp[i].in_sync && seen.cp[i].exit_seen !== expected.cp[i].exit_seen) bad = 1;
+    end
     return bad;
   endfunction
 
-  function automatic void check_lookup(bit count);
-    lookup_out_t expected;
-    bit bad;
-    expected = model.lookup(in, count);
-    seen_use = lookup_use;
-    seen_dir = lookup_dir;
-    seen_meta = lookup_meta;
-    if (!in.lookup_valid) return;
-    checks++;
-    bad = lookup_differs(expected);
-
-    // Where the specification leaves the active entry open, the model keeps the other
-    // candidates, and the first checkpoint that tells them apart decides
-    if (bad && model.alternatives.size() > 0) begin
-      int primary;
-      int candidates[$];
-      primary = model.active_entry();
-      candidates = model.alternatives;
-      foreach (candidates[i]) begin
-        model.set_active(candidates[i]);
-        expected = model.lookup(in, 1'b0);
-        bad = lookup_differs(expected);
-        if (!bad) break;
-      end
-      if (bad) begin
-        model.set_active(primary);
-        expected = model.lookup(in, 1'b0);
-      end else begin
-        foreach (candidates[i])
-          if (model.active_entry() == candidates[i]) model.events[model.alternative_events[i]]++;
-        model.close_alternatives();
-      end
+  // BPU's S2 selection from the registered S1 results: slot 1 yields to a confident entry on
+  // slot 0
+  function automatic void select_s2(sq_pred_t pred, output logic [1:0] use_slot,
+                                    output logic [1:0] dir);
+    bit [1:0] bound;
+    use_slot = '0;
+    dir = '0;
+    bound = '0;
+    for (int s = 0; s < 2; s++) begin
+      if (!pred.slots[s].valid || pred.slots[s].kind != SqCfiBranch ||
+          int'(pred.slots[s].offset) < int'(held_start))
+        continue;
+      bound[s] = 1'b1;
+      use_slot[s] = held_use[pred.slots[s].offset];
+      dir[s] = held_dir[pred.slots[s].offset];
     end
-    if (bad)
+    if (bound[0] && held_conf[pred.slots[0].offset]) use_slot[1] = 1'b0;
+  endfunction
+
+  function automatic void check_s2(bit count);
+    lookup_out_t expected;
+    expected = model.bind_s2(in, count);
+    select_s2(in.s2_pred, seen_use, seen_dir);
+    seen_meta = s2_meta;
+    if (!in.s2_valid) return;
+    checks++;
+    if (meta_differs(s2_meta, expected.meta) || seen_use !== expected.use_slot ||
+        (seen_use & seen_dir) !== (expected.use_slot & expected.dir))
       fail($sformatf(
-           "lookup pc %h slots %p: use %b dir %b meta (%s), expected use %b dir %b meta (%s)",
-           in.lookup_pc,
-           in.lookup_slots,
-           lookup_use,
-           lookup_dir,
-           meta_text(lookup_meta),
+           "S2 ptr %0d:%0d slots %p: use %b dir %b meta (%s), expected use %b dir %b meta (%s)",
+           in.s2_ptr.phase,
+           in.s2_ptr.idx,
+           in.s2_pred.slots,
+           seen_use,
+           seen_dir,
+           meta_text(s2_meta),
            expected.use_slot,
            expected.dir,
            meta_text(expected.meta)
            ));
-    if (bad && expected.meta.cp && lookup_meta.entry !== expected.meta.entry &&
-        test_errors[test_name] <= 10)
-      $display("tb: active entry %0d from the %s", model.active, model.active_cause);
+  endfunction
+
+  // S1 results after the model's step, which forwards the cycle's S2 advance
+  function automatic void check_s1();
+    bit bad;
+    if (!in.lookup_valid) return;
+    checks++;
+    bad = 0;
+    for (int h = int'(model.s1_start); h < int'(PacketHw); h++) begin
+      if (lookup_use[h] !== model.s1_use(h) || lookup_conf[h] !== model.s1_view[h].confident)
+        bad = 1;
+      if (model.s1_view[h].predicts && lookup_dir[h] !== model.s1_view[h].dir) bad = 1;
+    end
+    if (bad) begin
+      string expected_text;
+      expected_text = "";
+      for (int h = PacketHw - 1; h >= int'(model.s1_start); h--)
+        expected_text = {expected_text, $sformatf("%0d:%b%b%b ", h, model.s1_use(h),
+                                                  model.s1_view[h].confident,
+                                                  model.s1_view[h].dir)};
+      fail($sformatf("S1 pc %h: use %b conf %b dir %b, expected (use conf dir) %s", in.lookup_pc,
+                     lookup_use, lookup_conf, lookup_dir, expected_text));
+    end
   endfunction
 
   function automatic string describe_update();
     sq_pred_update_t u;
     u = in.update;
     if (!in.retire_valid || !u.valid) return "no update";
-    return {$sformatf(
+    return $sformatf(
         "retire %0d:%0d pc %h cfi %b/%0d/%0d %b/%0d/%0d end %0d taken %b br %b slots %b/%0d/%0d %b/%0d/%0d tage %b%b loop (%s)",
         in.retire_ptr.phase, in.retire_ptr.idx, u.pc, u.pd.cfi[0].valid, u.pd.cfi[0].offset,
         u.pd.cfi[0].kind, u.pd.cfi[1].valid, u.pd.cfi[1].offset, u.pd.cfi[1].kind, u.end_offset,
         u.taken, u.br_taken, u.pred_slots[0].valid, u.pred_slots[0].offset, u.pred_slots[0].kind,
         u.pred_slots[1].valid, u.pred_slots[1].offset, u.pred_slots[1].kind, u.meta.tage[1].taken,
-        u.meta.tage[0].taken, meta_text(u.meta.loop)), $sformatf(
-        " meta hit %b slot %b entry %0d spec %0d sync %b conf %b used %b dir %b, entry now valid %b tag match %b offset %0d",
-        u.meta.loop.hit, u.meta.loop.slot, u.meta.loop.entry, u.meta.loop.spec,
-        u.meta.loop.in_sync, u.meta.loop.confident, u.meta.loop.used, u.meta.loop.dir,
-        model.state[u.meta.loop.entry].valid,
-        model.state[u.meta.loop.entry].tag == model.tag_of(u.pc),
-        model.state[u.meta.loop.entry].offset)};
+        u.meta.tage[0].taken, meta_text(u.meta.loop));
   endfunction
 
-  // Lookup half of a cycle: S1 inputs driven, lookup outputs checked
-  task automatic lookup_phase();
-    drive_inputs();
-    #1;
-    check_lookup(1'b0);
-  endtask
-
-  // Rest of the cycle: every input driven, every output checked, model and design step
   // Inputs of each cycle between +trace_from and +trace_to, for debug
   int unsigned trace_from;
   int unsigned trace_to;
 
   function automatic void trace_cycle();
     string line;
-    line = $sformatf("trace %0d: active %b/%0d", cycles, model.active_valid, model.active);
+    line = $sformatf("trace %0d: recent %0d %0d", cycles, model.recent[0], model.recent[1]);
     if (in.lookup_valid)
-      line = {line, $sformatf(" | lookup %h slots %b/%0d/%0d %b/%0d/%0d -> %s", in.lookup_pc,
-                              in.lookup_slots[0].valid, in.lookup_slots[0].offset,
-                              in.lookup_slots[0].kind, in.lookup_slots[1].valid,
-                              in.lookup_slots[1].offset, in.lookup_slots[1].kind,
-                              meta_text(lookup_meta))};
-    if (in.advance_valid)
-      line = {line, $sformatf(" | advance %0d:%0d taken %b end %0d", in.advance_ptr.phase,
-                              in.advance_ptr.idx, in.advance_pred.taken,
-                              in.advance_pred.end_offset)};
+      line = {line, $sformatf(" | S1 %h stage %b -> use %b conf %b dir %b", in.lookup_pc,
+                              in.stage, lookup_use, lookup_conf, lookup_dir)};
+    if (in.s2_valid)
+      line = {line, $sformatf(" | S2 %0d:%0d advance %b taken %b end %0d slots %b/%0d %b/%0d -> %s",
+                              in.s2_ptr.phase, in.s2_ptr.idx, in.advance_valid, in.s2_pred.taken,
+                              in.s2_pred.end_offset, in.s2_pred.slots[0].valid,
+                              in.s2_pred.slots[0].offset, in.s2_pred.slots[1].valid,
+                              in.s2_pred.slots[1].offset, meta_text(s2_meta))};
     if (in.restore_valid)
-      line = {line, $sformatf(" | restore %0d:%0d end %0d taken %b empty %b meta %s",
-                              in.restore_ptr.phase, in.restore_ptr.idx, in.restore_end,
-                              in.restore_taken, in.restore_empty, meta_text(in.restore_meta))};
+      line = {line, $sformatf(" | restore %0d:%0d pc %h end %0d taken %b empty %b meta %s",
+                              in.restore_ptr.phase, in.restore_ptr.idx, in.restore_pc,
+                              in.restore_end, in.restore_taken, in.restore_empty,
+                              meta_text(in.restore_meta))};
     if (in.retire_valid) line = {line, " | ", describe_update()};
     line = {line, $sformatf(" | youngest %0d:%0d", in.youngest.phase, in.youngest.idx)};
     $display("%s", line);
   endfunction
 
-  task automatic finish_cycle();
-    perf_out_t expected;
-    entry_t prior;
+  // S2 half of a cycle: inputs driven, the S2 selection and metadata checked
+  task automatic s2_phase();
     drive_inputs();
     #1;
-    check_lookup(1'b1);
-    if (in.lookup_valid && lookup_meta.used) dut_used++;
+    check_s2(1'b0);
+  endtask
+
+  // Rest of the cycle: every input driven, every output checked, model and design step
+  task automatic finish_cycle();
+    perf_out_t expected;
+    drive_inputs();
+    #1;
+    check_s2(1'b1);
+    if (in.s2_valid && s2_meta.used) dut_used++;
     if (cycles >= trace_from && cycles <= trace_to) trace_cycle();
-    prior = model.state[in.update.meta.loop.entry];
     expected = model.step(in);
+    check_s1();
     checks++;
     if (perf_right !== expected.right || perf_wrong !== expected.wrong ||
         perf_lost !== expected.lost || perf_desync !== (LoopEntryBits + 1)'(expected.desync))
       fail($sformatf(
-           "perf right %b wrong %b lost %b desync %0d, expected %b %b %b %0d (%s; entry before %p)",
+           "perf right %b wrong %b lost %b desync %0d, expected %b %b %b %0d (%s)",
            perf_right,
            perf_wrong,
            perf_lost,
@@ -350,9 +370,14 @@ module tb;
            expected.wrong,
            expected.lost,
            expected.desync,
-           describe_update(),
-           prior
+           describe_update()
            ));
+    if (in.stage) begin
+      held_use = lookup_use;
+      held_conf = lookup_conf;
+      held_dir = lookup_dir;
+      held_start = model.start_of(in.lookup_pc);
+    end
     seen_desync = perf_desync;
     perf_right_seen = perf_right;
     perf_wrong_seen = perf_wrong;
@@ -366,12 +391,14 @@ module tb;
   endtask
 
   task automatic cycle();
-    lookup_phase();
+    s2_phase();
     finish_cycle();
   endtask
 
   // ---------------------------------------------------------------------------------------------
-  // Directed stimulus: blocks of one or two conditional branches, retired in order from a queue
+  // Directed stimulus: blocks of one or two conditional branches, retired in order from a queue.
+  // A block takes a cycle in S1 and the next in S2; hand_block runs them apart, and the piped
+  // form overlaps the S1 of one block with the S2 of the one before.
 
   typedef struct {
     sq_ftq_ptr_t ptr;
@@ -386,6 +413,8 @@ module tb;
 
   hand_block_t hand_q[$];
   sq_ftq_ptr_t last_ptr;
+  bit pipe_full;
+  hand_block_t pipe_block;
 
   task automatic do_reset();
     rst_n = 1'b0;
@@ -393,6 +422,7 @@ module tb;
     alloc_ptr = '0;
     enable_state = 1'b1;
     hand_q.delete();
+    pipe_full = 1'b0;
     drive_inputs();
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
@@ -403,6 +433,7 @@ module tb;
   localparam sq_vaddr_t PcB = 48'h0000_2a51_3c40;
   localparam sq_vaddr_t PcC = 48'h0000_0b77_1f20;
   localparam sq_vaddr_t PcD = 48'h0000_4c09_62a0;
+  localparam sq_vaddr_t PcE = 48'h0000_3d18_7a60;
   localparam sq_vaddr_t PcFill = 48'h0000_7700_0000;
   localparam sq_vaddr_t PcNew = 48'h0000_5e00_0000;
   localparam int unsigned OffA = 6;
@@ -421,18 +452,11 @@ module tb;
     return slots;
   endfunction
 
-  // Block in S1 with its pointer allocated now, whose BTB slots are the given ones and whose
-  // pre-decoded branches are those of branches; an armed retirement goes in the same cycle
-  task automatic hand_block_full(sq_ftq_ptr_t ptr, sq_vaddr_t pc, sq_br_slot_t [1:0] slots,
-                                 sq_br_slot_t [1:0] branches, bit taken, int unsigned end_offset);
+  function automatic hand_block_t make_hand(sq_ftq_ptr_t ptr, sq_vaddr_t pc,
+                                            sq_br_slot_t [1:0] slots,
+                                            sq_br_slot_t [1:0] branches, bit taken,
+                                            int unsigned end_offset);
     hand_block_t block;
-    in.lookup_valid = 1'b1;
-    in.lookup_pc = pc;
-    in.lookup_slots = slots;
-    in.advance_valid = 1'b1;
-    in.advance_ptr = ptr;
-    in.advance_pred = pred_of(slots, taken, end_offset);
-    cycle();
     block.ptr = ptr;
     block.pc = pc;
     block.slots = slots;
@@ -445,9 +469,68 @@ module tb;
     block.taken = taken;
     block.end_offset = end_offset;
     block.empty = 1'b0;
-    block.meta = seen_meta;
-    hand_q.push_back(block);
-    last_ptr = ptr;
+    block.meta = '0;
+    return block;
+  endfunction
+
+  // One cycle with the given block in S1 (when present) and the piped block in S2. An armed
+  // retirement goes in the same cycle.
+  task automatic pipe_cycle(bit s1_present, hand_block_t next);
+    bit s2_present;
+    s2_present = pipe_full;
+    if (s1_present) begin
+      in.lookup_valid = 1'b1;
+      in.lookup_pc = next.pc;
+      in.stage = 1'b1;
+    end
+    if (s2_present) begin
+      in.s2_valid = 1'b1;
+      in.advance_valid = 1'b1;
+      in.s2_ptr = pipe_block.ptr;
+      in.s2_pred = pred_of(pipe_block.slots, pipe_block.taken, pipe_block.end_offset);
+    end
+    cycle();
+    if (s2_present) begin
+      pipe_block.meta = seen_meta;
+      hand_q.push_back(pipe_block);
+      last_ptr = pipe_block.ptr;
+    end
+    pipe_full = s1_present;
+    if (s1_present) pipe_block = next;
+  endtask
+
+  // Block into S1, behind the piped one
+  task automatic pipe_block_full(sq_ftq_ptr_t ptr, sq_vaddr_t pc, sq_br_slot_t [1:0] slots,
+                                 sq_br_slot_t [1:0] branches, bit taken, int unsigned end_offset);
+    pipe_cycle(1'b1, make_hand(ptr, pc, slots, branches, taken, end_offset));
+  endtask
+
+  task automatic pipe(sq_vaddr_t pc, int unsigned offset, bit taken);
+    pipe_block_full(take_ptr(), pc, one_branch(offset), one_branch(offset), taken,
+                    taken ? offset : LastHw);
+  endtask
+
+  // S2 of the piped block with S1 empty; an armed retirement goes in that cycle
+  task automatic pipe_flush();
+    hand_block_t none;
+    none = '{default: 0};
+    if (pipe_full) pipe_cycle(1'b0, none);
+  endtask
+
+  // A block through S1 and S2 on its own. An armed retirement goes in its S2 cycle, beside the
+  // advance.
+  task automatic hand_block_full(sq_ftq_ptr_t ptr, sq_vaddr_t pc, sq_br_slot_t [1:0] slots,
+                                 sq_br_slot_t [1:0] branches, bit taken, int unsigned end_offset);
+    loop_in_t armed;
+    armed = in;
+    in.retire_valid = 1'b0;
+    pipe_flush();
+    in.update = '0;
+    pipe_block_full(ptr, pc, slots, branches, taken, end_offset);
+    in.retire_valid = armed.retire_valid;
+    in.retire_ptr = armed.retire_ptr;
+    in.update = armed.update;
+    pipe_flush();
   endtask
 
   task automatic hand_block_at(sq_ftq_ptr_t ptr, sq_vaddr_t pc, int unsigned offset, bit taken);
@@ -496,6 +579,7 @@ module tb;
   endfunction
 
   task automatic retire_blocks(int unsigned count);
+    pipe_flush();
     repeat (count) begin
       arm_retire();
       cycle();
@@ -503,11 +587,13 @@ module tb;
   endtask
 
   task automatic drain();
+    pipe_flush();
     retire_blocks(hand_q.size());
   endtask
 
   task automatic retire_through(sq_ftq_ptr_t ptr);
     bit done;
+    pipe_flush();
     done = 1'b0;
     while (!done && hand_q.size() > 0) begin
       done = hand_q[0].ptr == ptr;
@@ -520,6 +606,7 @@ module tb;
   // outcome for its retirement.
   task automatic hand_redirect(sq_ftq_ptr_t ptr, int unsigned end_offset, bit taken, bit empty);
     int index;
+    pipe_flush();
     cycle();
     index = -1;
     foreach (hand_q[i]) if (hand_q[i].ptr == ptr) index = i;
@@ -529,6 +616,8 @@ module tb;
     in.restore_valid = 1'b1;
     in.restore_ptr = ptr;
     in.restore_meta = hand_q[index].meta;
+    in.restore_meta.other_dir = 1'b0;
+    in.restore_pc = hand_q[index].pc;
     in.restore_end = sq_hw_t'(end_offset);
     in.restore_taken = taken;
     in.restore_empty = empty;
@@ -541,39 +630,49 @@ module tb;
     cycle();
   endtask
 
-  function automatic void expect_meta(string what, bit hit, int unsigned spec, bit in_sync);
+  // Own entry of a slot, and the record of an entry, in the last block's metadata
+  function automatic void expect_hit(string what, int unsigned slot, int entry);
     checks++;
-    if (seen_meta.hit !== hit ||
-        (hit && (seen_meta.spec !== LoopCountBits'(spec) || seen_meta.in_sync !== in_sync)))
-      fail($sformatf(
-           "%s: meta hit %b spec %0d in_sync %b, expected %b %0d %b",
-           what,
-           seen_meta.hit,
-           seen_meta.spec,
-           seen_meta.in_sync,
-           hit,
-           spec,
-           in_sync
-           ));
+    if ((entry < 0) ? seen_meta.hit[slot] !== 1'b0 :
+        (seen_meta.hit[slot] !== 1'b1 || seen_meta.entry[slot] !== LoopEntryBits'(entry)))
+      fail($sformatf("%s: meta (%s), expected slot %0d entry %0d", what, meta_text(seen_meta),
+                     slot, entry));
   endfunction
 
-  // Checkpoint of the last lookup, exit_seen only out of sync
-  function automatic void expect_cp(string what, int unsigned entry, bit hit, int unsigned spec,
-                                    bit in_sync, bit exit_seen = 1'b0);
+  // Checkpoint record of an entry in the last block's metadata, exit_seen only out of sync
+  function automatic void expect_record(string what, int unsigned entry, int unsigned spec,
+                                        bit in_sync, bit exit_seen = 1'b0);
+    int found;
     checks++;
-    if (seen_meta.cp !== 1'b1 || seen_meta.entry !== LoopEntryBits'(entry) ||
-        seen_meta.hit !== hit || seen_meta.spec !== LoopCountBits'(spec) ||
-        seen_meta.in_sync !== in_sync || (!in_sync && seen_meta.exit_seen !== exit_seen))
+    found = -1;
+    for (int i = 1; i >= 0; i--)
+      if (seen_meta.cp[i].valid === 1'b1 && seen_meta.cp[i].entry === LoopEntryBits'(entry)) found = i;
+    if (found < 0 || seen_meta.cp[found].spec !== LoopCountBits'(spec) ||
+        seen_meta.cp[found].in_sync !== in_sync ||
+        (!in_sync && seen_meta.cp[found].exit_seen !== exit_seen))
       fail($sformatf(
-           "%s: meta (%s), expected entry %0d hit %b spec %0d in_sync %b exit_seen %b",
+           "%s: meta (%s), expected a record of entry %0d spec %0d in_sync %b exit_seen %b",
            what,
            meta_text(seen_meta),
            entry,
-           hit,
            spec,
            in_sync,
            exit_seen
            ));
+  endfunction
+
+  // A block of a one-entry packet: its own entry in slot 0 with that record
+  function automatic void expect_cp(string what, int unsigned entry, bit hit, int unsigned spec,
+                                    bit in_sync, bit exit_seen = 1'b0);
+    if (hit) expect_hit(what, 0, entry);
+    expect_record(what, entry, spec, in_sync, exit_seen);
+  endfunction
+
+  function automatic void expect_meta(string what, bit hit, int unsigned spec, bit in_sync);
+    checks++;
+    if (seen_meta.hit[0] !== hit)
+      fail($sformatf("%s: meta (%s), expected hit %b", what, meta_text(seen_meta), hit));
+    if (hit) expect_record(what, seen_meta.entry[0], spec, in_sync);
   endfunction
 
   // Entry for a branch, allocated in sync: its exit retires while it is the youngest block
@@ -583,7 +682,7 @@ module tb;
     cycle();
   endtask
 
-  // A confident entry of trip 1, in sync and active, with nothing in flight
+  // A confident entry of trip 1, in sync, with nothing in flight
   task automatic make_confident(sq_vaddr_t pc, int unsigned offset);
     allocate_in_sync(pc, offset);
     repeat (4) begin
@@ -592,28 +691,43 @@ module tb;
       drain();
     end
     hand_block(pc, offset, 1'b1);
-    expect_true(seen_meta.hit && seen_meta.confident && seen_meta.avail,
+    expect_true(seen_meta.hit[0] && seen_meta.confident && seen_meta.avail,
                 "confident after four equal trips");
     hand_block(pc, offset, 1'b0);
     drain();
   endtask
 
-  // Two blocks of the confident C, then one of the branch at pc, then a redirect of the second
-  // C block to its exit. The branch's last advance is squashed, so it leaves sync with the C
+  // Spec of an entry's record in a block's metadata, -1 when it has none
+  function automatic int record_spec(sq_loop_meta_t meta, int unsigned entry);
+    for (int i = 0; i < 2; i++)
+      if (meta.cp[i].valid && meta.cp[i].entry == LoopEntryBits'(entry)) return meta.cp[i].spec;
+    return -1;
+  endfunction
+
+  // A block of X (PcE, an entry that is not confident), two blocks of the confident C, then one
+  // of the branch at pc, then a redirect of the second C block to its exit. C and X fill that
+  // block's records, and the branch's last advance is squashed, so it leaves sync with the C
   // block as its marker.
   task automatic squash_after_c(sq_vaddr_t pc, int unsigned offset, output sq_ftq_ptr_t marker);
+    hand_block(PcE, OffE, 1'b1);
     hand_block(PcC, OffC, 1'b1);
     hand_block(PcC, OffC, 1'b1);
     marker = last_ptr;
-    expect_true(seen_meta.hit && seen_meta.confident && seen_meta.in_sync,
+    expect_true(seen_meta.hit[0] && seen_meta.confident && seen_meta.avail,
                 "confident C leads its block");
     hand_block(pc, offset, 1'b1);
     hand_redirect(marker, LastHw, 1'b0, 1'b0);
     expect_true(seen_desync == 1, "one entry leaves sync at the redirect of a C block");
   endtask
 
+  // The entries that squash_after_c needs: C confident in entry 1, X in entry 2
+  task automatic setup_c_and_x();
+    make_confident(PcC, OffC);
+    allocate_in_sync(PcE, OffE);
+  endtask
+
   // ---------------------------------------------------------------------------------------------
-  // Restore from an in-sync checkpoint with each corrected outcome
+  // Restore from an in-sync record with each corrected outcome
 
   task automatic test_restore();
     sq_loop_meta_t meta;
@@ -624,18 +738,19 @@ module tb;
     allocate_in_sync(PcA, OffA);
     make_confident(PcC, OffC);
 
-    // A's second block checkpoints A, which is then active and bound
+    // A's second block keeps A and C in its records
     for (int variant = 0; variant < 4; variant++) begin
       hand_block(PcA, OffA, 1'b1);
       hand_block(PcA, OffA, 1'b1);
       named = last_ptr;
       meta = seen_meta;
-      expect_true(meta.hit && meta.entry == 0 && meta.in_sync, "A checkpointed in sync");
+      expect_cp("A recorded in sync", 0, 1'b1, record_spec(meta, 0), 1'b1);
+      expect_true(record_spec(meta, 1) >= 0, "C recorded beside A");
       hand_block(PcA, OffA, 1'b1);
       unique case (variant)
         0: begin
           hand_redirect(named, OffA, 1'b1, 1'b0);
-          expected_spec = meta.spec + 1;
+          expected_spec = record_spec(meta, 0) + 1;
         end
         1: begin
           hand_redirect(named, LastHw, 1'b0, 1'b0);
@@ -643,26 +758,17 @@ module tb;
         end
         2: begin
           hand_redirect(named, OffA - 2, 1'b1, 1'b0);
-          expected_spec = meta.spec;
+          expected_spec = record_spec(meta, 0);
         end
         default: begin
           hand_redirect(named, 0, 1'b0, 1'b1);
-          expected_spec = meta.spec;
+          expected_spec = record_spec(meta, 0);
         end
       endcase
-      expect_true(seen_desync == 0, "restore of the bound entry counts no desync");
+      expect_true(seen_desync == 0, "restore of the recorded entries counts no desync");
       hand_block(PcA, OffA, 1'b1);
       expect_cp($sformatf("after restore variant %0d", variant), 0, 1'b1, expected_spec, 1'b1);
     end
-    drain();
-
-    // C's restore leaves C active in sync; A lost its last advance, and its next block counts
-    // from 0 after the marker
-    squash_after_c(PcA, OffA, named);
-    hand_block(PcA, OffA, 1'b1);
-    expect_cp("C active after its restore", 1, 1'b0, 0, 1'b1);
-    hand_block(PcA, OffA, 1'b1);
-    expect_cp("A out of sync after the squash of its last advancer", 0, 1'b1, 1, 1'b0);
     drain();
   endtask
 
@@ -674,7 +780,7 @@ module tb;
     test_name = "marker";
     do_reset();
     allocate_in_sync(PcB, OffB);
-    make_confident(PcC, OffC);
+    setup_c_and_x();
 
     // Count since the marker added to the committed count: two passes before it, two after
     hand_block(PcB, OffB, 1'b1);
@@ -682,9 +788,9 @@ module tb;
     expect_cp("B in sync", 0, 1'b1, 1, 1'b1);
     squash_after_c(PcB, OffB, named);
     hand_block(PcB, OffB, 1'b1);
+    expect_cp("first block after the marker", 0, 1'b1, 0, 1'b0);
     hand_block(PcB, OffB, 1'b1);
     expect_cp("second block after the marker", 0, 1'b1, 1, 1'b0);
-    expect_true(seen_use == 2'b00, "no prediction out of sync");
     retire_through(named);
     hand_block(PcB, OffB, 1'b1);
     expect_cp("resync at the marker", 0, 1'b1, 2 + 2, 1'b1);
@@ -698,69 +804,20 @@ module tb;
     hand_block(PcB, OffB, 1'b1);
     expect_cp("resync after an exit", 0, 1'b1, 1, 1'b1);
 
-    // Resync in the cycle of a lookup and an advance of the same entry. B's exit and its two
-    // continuing blocks after it retire before the marker.
+    // Resync in the S2 cycle of a block of the same entry. B's exit and its two continuing
+    // blocks after it retire before the marker.
     squash_after_c(PcB, OffB, named);
     hand_block(PcB, OffB, 1'b1);
+    pipe_flush();
     while (hand_q[0].ptr != named) begin
       arm_retire();
       cycle();
     end
     arm_retire();
     hand_block(PcB, OffB, 1'b1);
-    expect_cp("lookup in the resync cycle sees the entry as it was", 0, 1'b1, 1, 1'b0);
-    expect_true(seen_use == 2'b00, "no prediction in the resync cycle");
+    expect_cp("record in the resync cycle is the entry as it was", 0, 1'b1, 1, 1'b0);
     hand_block(PcB, OffB, 1'b1);
     expect_cp("resync then advance", 0, 1'b1, 2 + 1 + 1, 1'b1);
-    drain();
-  endtask
-
-  // ---------------------------------------------------------------------------------------------
-  // Restore of an out-of-sync checkpoint after its entry resynced: rebased with the count since
-  // the resync, or out of sync when an exit committed since
-
-  task automatic test_rebase();
-    sq_ftq_ptr_t marker;
-    sq_ftq_ptr_t named;
-    test_name = "rebase";
-    do_reset();
-    allocate_in_sync(PcB, OffB);
-    make_confident(PcC, OffC);
-    hand_block(PcB, OffB, 1'b1);
-    hand_block(PcB, OffB, 1'b1);
-    drain();
-
-    // Two committed passes before the marker and three advances after it, the second of them
-    // named, and one of them committed after the resync
-    squash_after_c(PcB, OffB, marker);
-    hand_block(PcB, OffB, 1'b1);
-    hand_block(PcB, OffB, 1'b1);
-    named = last_ptr;
-    expect_cp("named block out of sync", 0, 1'b1, 1, 1'b0);
-    hand_block(PcB, OffB, 1'b1);
-    retire_through(marker);
-    retire_blocks(1);
-    hand_redirect(named, OffB, 1'b1, 1'b0);
-    expect_true(seen_desync == 0, "rebased restore counts no desync");
-    hand_block(PcB, OffB, 1'b1);
-    expect_cp("rebased on the count since the resync", 0, 1'b1, 2 + 1 + 1, 1'b1);
-    drain();
-
-    // The same with an exit before the named block that the BTB missed, which commits after
-    // the resync without having advanced the entry
-    squash_after_c(PcB, OffB, marker);
-    hand_block(PcB, OffB, 1'b1);
-    hand_block_miss(PcB, OffB);
-    hand_block(PcB, OffB, 1'b1);
-    named = last_ptr;
-    expect_cp("named block out of sync, no exit seen", 0, 1'b1, 1, 1'b0);
-    hand_block(PcB, OffB, 1'b1);
-    retire_through(marker);
-    retire_blocks(2);
-    hand_redirect(named, OffB, 1'b1, 1'b0);
-    expect_true(seen_desync == 1, "restore without a count since the resync takes B out of sync");
-    hand_block(PcB, OffB, 1'b1);
-    expect_cp("out of sync at the named block", 0, 1'b1, 0, 1'b0);
     drain();
   endtask
 
@@ -775,12 +832,12 @@ module tb;
     hand_block(PcD, OffD, 1'b0);
     for (int i = 0; i < 4; i++) hand_block(PcD, OffD, 1'b1);
 
-    // S1 holds d5 and S0 already allocated d6, the youngest block, while d0 allocates the entry
+    // d5 is in S2 and d6 already allocated, the youngest block, while d0 allocates the entry
     s1_ptr = take_ptr();
     s0_ptr = take_ptr();
     arm_retire(2'b01);
     hand_block_at(s1_ptr, PcD, OffD, 1'b1);
-    expect_meta("block in S1 at the allocation", 1'b0, 0, 1'b0);
+    expect_meta("block in S2 at the allocation", 1'b0, 0, 1'b0);
     hand_block_at(s0_ptr, PcD, OffD, 1'b1);
     expect_cp("marker block", 0, 1'b1, 0, 1'b0);
     hand_block(PcD, OffD, 1'b1);
@@ -826,8 +883,7 @@ module tb;
     hand_block(new_pc, OffE, 1'b0);
     arm_retire(2'b01);
     hand_block(fill_pc[0], OffE, 1'b1);
-    expect_true(seen_meta.cp && seen_meta.entry == LoopEntryBits'(Entries - 1) && !seen_meta.hit,
-                "last filled entry still active");
+    expect_hit("old branch of entry 0 bound from its S1 lookup", 0, 0);
     hand_block(new_pc, OffE, 1'b1);
     hand_block(new_pc, OffE, 1'b1);
     expect_cp("new branch in entry 0, one advance after the marker", 0, 1'b1, 1, 1'b0);
@@ -900,8 +956,8 @@ module tb;
     hand_block_full(take_ptr(), PcA, two_branches(OffE, OffE2), two_branches(OffE, OffE2), 1'b1,
                     OffE2);
     meta = seen_meta;
-    expect_true(meta.hit && meta.slot == 1'b1 && meta.entry == 0 && meta.used && meta.dir,
-                "X predicted from slot 1");
+    expect_true(meta.hit == 2'b10 && meta.slot == 1'b1 && meta.entry[1] == 0 && meta.used &&
+                meta.dir, "X predicted from slot 1");
 
     // X's two exits retire, the second with a zero count, and free entry 0
     retire_blocks(4);
@@ -918,7 +974,7 @@ module tb;
     arm_retire(2'b01);
     cycle();
     hand_block(PcA, OffE, 1'b1);
-    expect_true(seen_meta.hit && seen_meta.entry == 0, "Y in entry 0");
+    expect_hit("Y in entry 0", 0, 0);
 
     // The block of both branches: the prediction was for X, which is CFI 1
     retire_blocks(1);
@@ -939,7 +995,7 @@ module tb;
     test_name = "wrap";
     do_reset();
     allocate_in_sync(PcB, OffB);
-    make_confident(PcC, OffC);
+    setup_c_and_x();
     committed = 0;
     crossings = 0;
     for (int round = 0; round < 20 * FtqEntries / 5; round++) begin
@@ -948,8 +1004,7 @@ module tb;
       for (int i = 0; i < count; i++) begin
         hand_block(PcB, OffB, 1'b1);
         if (last_ptr.phase != named.phase) crossings++;
-        if (i == 0) expect_cp("C active after its restore", 1, 1'b0, 0, 1'b1);
-        else expect_cp("out of sync", 0, 1'b1, i, 1'b0);
+        expect_cp("out of sync", 0, 1'b1, i, 1'b0);
       end
 
       // B never exits, so every B block before the marker counts
@@ -968,47 +1023,286 @@ module tb;
   endtask
 
   // ---------------------------------------------------------------------------------------------
-  // Checkpoint of the active entry: a block bound to no entry restores the loop entry
+  // Body branch that mispredicts every third pass of the inner loop L (PcA), inside the outer
+  // loop O (PcC). Each redirect names the body block, which holds no entry, after the blocks of
+  // L and, at L's exit, of O have advanced on the squashed path. The body block's records keep
+  // both, so neither leaves sync, and both exits stay predicted.
 
-  task automatic test_active();
-    sq_ftq_ptr_t named;
+  localparam int unsigned TripInner = 3;
+  localparam int unsigned TripOuter = 2;
+
+  // Retirement of the oldest block; TAGE misses the exits of L and O
+  function automatic void arm_retire_exits_missed();
+    bit exit_block;
+    exit_block = (hand_q[0].pc == PcA || hand_q[0].pc == PcC) && !hand_q[0].taken &&
+        !hand_q[0].empty;
+    arm_retire({1'b0, exit_block});
+  endfunction
+
+  task automatic retire_down_to(int unsigned in_flight);
+    pipe_flush();
+    while (hand_q.size() > in_flight) begin
+      arm_retire_exits_missed();
+      cycle();
+    end
+  endtask
+
+  task automatic outer_run(bit mispredict, bit check, inout int unsigned passes,
+                           inout int unsigned exits, inout int unsigned exits_used,
+                           inout int unsigned redirects_seen);
+    sq_ftq_ptr_t body;
+    for (int o = 0; o <= TripOuter; o++) begin
+      for (int i = 0; i <= TripInner; i++) begin
+        hand_block(PcD, OffD, 1'b0);
+        body = last_ptr;
+        passes++;
+        if (mispredict && passes % 3 == 0) begin
+          hand_block(PcA, OffA, i < TripInner);
+          if (i == TripInner) hand_block(PcC, OffC, o < TripOuter);
+          hand_redirect(body, OffD, 1'b1, 1'b0);
+          redirects_seen++;
+          if (check) expect_true(seen_desync == 0, "no entry leaves sync at a body redirect");
+        end
+        hand_block(PcA, OffA, i < TripInner);
+        if (check) begin
+          expect_true(seen_use == 2'b01 && seen_dir[0] == (i < TripInner),
+                      $sformatf("L predicted on pass %0d of %0d: use %b dir %b", i, TripInner,
+                                seen_use, seen_dir));
+          if (i == TripInner) begin
+            exits++;
+            if (seen_use[0] && !seen_dir[0]) exits_used++;
+          end
+        end
+        retire_down_to(6);
+      end
+      hand_block(PcC, OffC, o < TripOuter);
+      if (check) begin
+        expect_true(seen_use == 2'b01 && seen_dir[0] == (o < TripOuter),
+                    $sformatf("O predicted on pass %0d of %0d: use %b dir %b", o, TripOuter,
+                              seen_use, seen_dir));
+        if (o == TripOuter) begin
+          exits++;
+          if (seen_use[0] && !seen_dir[0]) exits_used++;
+        end
+      end
+    end
+  endtask
+
+  task automatic test_body_mispredicts();
+    int unsigned passes;
+    int unsigned exits;
+    int unsigned exits_used;
+    int unsigned redirects_seen;
+    int unsigned desync_before;
+    int unsigned lost_before;
+    test_name = "body mispredicts";
+    do_reset();
+    allocate_in_sync(PcA, OffA);
+    allocate_in_sync(PcC, OffC);
+    passes = 0;
+    exits = 0;
+    exits_used = 0;
+    redirects_seen = 0;
+    repeat (6) begin
+      outer_run(1'b0, 1'b0, passes, exits, exits_used, redirects_seen);
+      retire_down_to(0);
+    end
+    desync_before = dut_desync;
+    lost_before = dut_lost;
+    passes = 0;
+    repeat (8) outer_run(1'b1, 1'b1, passes, exits, exits_used, redirects_seen);
+    retire_down_to(0);
+    expect_true(redirects_seen >= 30, $sformatf("only %0d body redirects", redirects_seen));
+    expect_true(dut_desync == desync_before, $sformatf("%0d entries left sync",
+                                                       dut_desync - desync_before));
+    expect_true(dut_lost == lost_before, $sformatf("%0d loop predictions lost",
+                                                   dut_lost - lost_before));
+    expect_true(exits > 0 && exits_used == exits, $sformatf("%0d of %0d exits predicted",
+                                                            exits_used, exits));
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Redirect naming a block in which an out-of-sync entry took an early exit: the record saved
+  // out of sync sends the entry out of sync at that block, with its count and exit_seen cleared
+
+  task automatic test_early_exit_restore();
     sq_ftq_ptr_t marker;
-    test_name = "active entry";
+    sq_ftq_ptr_t named;
+    test_name = "restore of an early exit";
     do_reset();
     allocate_in_sync(PcB, OffB);
-    make_confident(PcC, OffC);
-
-    // In sync: the body block's redirect puts the loop entry back from the body's checkpoint
-    hand_block(PcB, OffB, 1'b1);
-    hand_block(PcD, OffD, 1'b0);
-    expect_cp("body block in sync", 0, 1'b0, 1, 1'b1);
+    setup_c_and_x();
+    for (int i = 0; i < 3; i++) hand_block(PcB, OffB, 1'b1);
+    squash_after_c(PcB, OffB, marker);
+    for (int i = 0; i < 5; i++) hand_block(PcB, OffB, 1'b1);
+    hand_block(PcB, OffB, 1'b0);
     named = last_ptr;
+    expect_cp("early exit block records B out of sync", 0, 1'b1, 5, 1'b0, 1'b0);
     hand_block(PcB, OffB, 1'b1);
-    hand_block(PcD, OffD, 1'b0);
-    hand_redirect(named, OffD, 1'b1, 1'b0);
-    expect_true(seen_desync == 0, "restore of the active entry counts no desync");
+    expect_cp("exit seen after the early exit", 0, 1'b1, 0, 1'b0, 1'b1);
+    hand_redirect(named, OffB, 1'b1, 1'b0);
+    expect_true(seen_desync == 0, "an entry already out of sync counts no desync");
     hand_block(PcB, OffB, 1'b1);
-    expect_cp("loop block after the body's redirect", 0, 1'b1, 1, 1'b1);
+    expect_cp("out of sync at the named block, count and exit_seen cleared", 0, 1'b1, 0, 1'b0,
+              1'b0);
+    hand_block(PcB, OffB, 1'b1);
+    retire_through(named);
+    hand_block(PcB, OffB, 1'b1);
+    expect_cp("resync counts every pass", 0, 1'b1, 3 + 5 + 1 + 2, 1'b1);
     drain();
+  endtask
 
-    // Out of sync: the entry keeps its marker and takes the checkpoint's spec and exit_seen
+  // ---------------------------------------------------------------------------------------------
+  // Redirect naming a block younger than a marker that has committed since: the entry resynced
+  // at the marker, and the record saved out of sync sends it out of sync again at the named block
+
+  task automatic test_committed_marker_restore();
+    sq_ftq_ptr_t marker;
+    sq_ftq_ptr_t named;
+    test_name = "restore after the marker committed";
+    do_reset();
+    allocate_in_sync(PcB, OffB);
+    setup_c_and_x();
+    hand_block(PcB, OffB, 1'b1);
+    hand_block(PcB, OffB, 1'b1);
     squash_after_c(PcB, OffB, marker);
     hand_block(PcB, OffB, 1'b1);
-    hand_block(PcD, OffD, 1'b0);
-    expect_cp("body block out of sync", 0, 1'b0, 1, 1'b0, 1'b0);
+    hand_block(PcB, OffB, 1'b1);
     named = last_ptr;
-    hand_block(PcB, OffB, 1'b0);
+    expect_cp("named block records B out of sync", 0, 1'b1, 1, 1'b0);
     hand_block(PcB, OffB, 1'b1);
-    expect_cp("exit seen after the marker", 0, 1'b1, 0, 1'b0, 1'b1);
-    hand_redirect(named, OffD, 1'b1, 1'b0);
-    expect_true(seen_desync == 0, "out-of-sync restore counts no desync");
     hand_block(PcB, OffB, 1'b1);
-    expect_cp("loop block after the out-of-sync restore", 0, 1'b1, 1, 1'b0, 1'b0);
-
-    // The marker's retirement resyncs it: two committed passes before the marker, two after
     retire_through(marker);
+    hand_redirect(named, OffB, 1'b1, 1'b0);
+    expect_true(seen_desync == 1, "B, in sync since its marker retired, leaves sync");
     hand_block(PcB, OffB, 1'b1);
-    expect_cp("resync at the kept marker", 0, 1'b1, 2 + 2, 1'b1);
+    expect_cp("out of sync at the named block", 0, 1'b1, 0, 1'b0);
+    hand_block(PcB, OffB, 1'b1);
+    retire_through(named);
+    hand_block(PcB, OffB, 1'b1);
+    expect_cp("resync counts each pass once", 0, 1'b1, 2 + 2 + 2, 1'b1);
+    drain();
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // A block that ends the inner loop I at slot 0 and continues the outer loop O at slot 1, both
+  // in packet PcA: both entries are advanced and recorded, and a redirect restores both
+
+  // Retirement of the oldest block; TAGE misses every exit of I and O
+  function automatic void arm_retire_nest();
+    bit [1:0] wrong;
+    hand_block_t block;
+    block = hand_q[0];
+    wrong = '0;
+    for (int s = 0; s < 2; s++)
+      wrong[s] = block.slots[s].valid && block.slots[s].offset <= block.end_offset &&
+          !(block.taken && block.slots[s].offset == block.end_offset);
+    arm_retire(wrong);
+  endfunction
+
+  // One pass of the outer loop: I taken twice, then I's exit in a block that goes on to O
+  task automatic nest_pass(bit outer_continues);
+    for (int i = 0; i < 2; i++)
+      hand_block_full(take_ptr(), PcA, two_branches(OffE, OffE2), two_branches(OffE, OffE2),
+                      1'b1, OffE);
+    hand_block_full(take_ptr(), PcA, two_branches(OffE, OffE2), two_branches(OffE, OffE2),
+                    outer_continues, outer_continues ? OffE2 : LastHw);
+  endtask
+
+  task automatic test_inner_exit_outer_continue();
+    sq_ftq_ptr_t named;
+    test_name = "inner exit and outer continue in one block";
+    do_reset();
+
+    // O in entry 0 from a block that starts after I, then I in entry 1
+    hand_block_full(take_ptr(), PcA + sq_vaddr_t'(2 * (OffE + 1)), one_branch(OffE2),
+                    one_branch(OffE2), 1'b0, LastHw);
+    arm_retire(2'b01);
+    cycle();
+    hand_block_full(take_ptr(), PcA, two_branches(OffE, OffE2), two_branches(OffE, OffE2), 1'b1,
+                    OffE2);
+    arm_retire(2'b01);
+    cycle();
+
+    // Trips of 2 for both, learned with TAGE missing every exit
+    repeat (6) begin
+      for (int o = 0; o <= 2; o++) nest_pass(o < 2);
+      pipe_flush();
+      while (hand_q.size() > 0) begin
+        arm_retire_nest();
+        cycle();
+      end
+    end
+
+    // I's exit is used at slot 0, and slot 1 yields to it; both entries advance
+    for (int o = 0; o <= 2; o++) begin
+      hand_block_full(take_ptr(), PcA, two_branches(OffE, OffE2), two_branches(OffE, OffE2),
+                      1'b1, OffE);
+      if (o > 0) begin
+        expect_record("I advanced by its exit", 1, 0, 1'b1);
+        expect_record("O advanced beside it", 0, o, 1'b1);
+      end
+      hand_block_full(take_ptr(), PcA, two_branches(OffE, OffE2), two_branches(OffE, OffE2),
+                      1'b1, OffE);
+      hand_block_full(take_ptr(), PcA, two_branches(OffE, OffE2), two_branches(OffE, OffE2),
+                      o < 2, (o < 2) ? OffE2 : LastHw);
+      expect_true(seen_meta.hit == 2'b11 && seen_meta.entry[0] == 1 && seen_meta.entry[1] == 0,
+                  $sformatf("both slots bound: %s", meta_text(seen_meta)));
+      expect_true(seen_use == 2'b01 && !seen_dir[0] && seen_meta.slot == 0 && seen_meta.used,
+                  $sformatf("I's exit used at slot 0: use %b dir %b", seen_use, seen_dir));
+      expect_record("I recorded in the exit block", 1, 2, 1'b1);
+      expect_record("O recorded in the exit block", 0, o, 1'b1);
+    end
+    pipe_flush();
+    while (hand_q.size() > 0) begin
+      arm_retire_nest();
+      cycle();
+    end
+
+    // The exit block taken as the outer exit on the predicted path, then corrected to continue O
+    hand_block_full(take_ptr(), PcA, two_branches(OffE, OffE2), two_branches(OffE, OffE2), 1'b1,
+                    OffE);
+    hand_block_full(take_ptr(), PcA, two_branches(OffE, OffE2), two_branches(OffE, OffE2), 1'b1,
+                    OffE);
+    hand_block_full(take_ptr(), PcA, two_branches(OffE, OffE2), two_branches(OffE, OffE2), 1'b0,
+                    LastHw);
+    named = last_ptr;
+    expect_record("I before the named block", 1, 2, 1'b1);
+    expect_record("O before the named block", 0, 0, 1'b1);
+    hand_block_full(take_ptr(), PcA, two_branches(OffE, OffE2), two_branches(OffE, OffE2), 1'b1,
+                    OffE);
+    hand_redirect(named, OffE2, 1'b1, 1'b0);
+    expect_true(seen_desync == 0, "restore of both own entries counts no desync");
+    hand_block_full(take_ptr(), PcA, two_branches(OffE, OffE2), two_branches(OffE, OffE2), 1'b1,
+                    OffE);
+    expect_record("I restored and stepped by its exit", 1, 0, 1'b1);
+    expect_record("O restored and stepped by its continue", 0, 1, 1'b1);
+    pipe_flush();
+    while (hand_q.size() > 0) begin
+      arm_retire_nest();
+      cycle();
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Redirect at a loop branch whose block missed it in the BTB and so recorded no hit: the
+  // corrected outcome reaches the entry by address
+
+  task automatic test_no_hit_redirect();
+    sq_ftq_ptr_t named;
+    test_name = "redirect without a hit";
+    do_reset();
+    allocate_in_sync(PcB, OffB);
+    for (int i = 0; i < 3; i++) hand_block(PcB, OffB, 1'b1);
+    hand_block_miss(PcB, OffB);
+    named = last_ptr;
+    expect_true(seen_meta.hit == 2'b00, "no hit in the block that missed the branch");
+    expect_record("B recorded from the recent entries", 0, 3, 1'b1);
+    hand_block(PcB, OffB, 1'b1);
+    hand_redirect(named, OffB, 1'b1, 1'b0);
+    expect_true(seen_desync == 0, "restore counts no desync");
+    hand_block(PcB, OffB, 1'b1);
+    expect_cp("corrected outcome reached B by address", 0, 1'b1, 3 + 1, 1'b1);
     drain();
   endtask
 
@@ -1118,12 +1412,11 @@ module tb;
   block_t flight[$];
   walk_t next_walk;
   bit next_correct;
-  bit s0_valid;
-  bit s1_valid;
-  sq_ftq_ptr_t s1_ptr;
+  bit s2_valid;
+  block_t s2_block;
+  int unsigned s1_wait;
   bit restore_pending;
   loop_in_t restore_saved;
-  int unsigned last_advance;
   int unsigned salt;
   int unsigned active_loops;
 
@@ -1273,7 +1566,10 @@ module tb;
     loop_t body;
     bit guess;
     bit noise_truth;
+    logic [1:0] use_slot;
+    logic [1:0] loop_dir;
     body = loops[block.walk.loop];
+    select_s2(pred_of(block.slots, 1'b0, LastHw), use_slot, loop_dir);
     block.pred.taken = 1'b0;
     block.pred.end_offset = sq_hw_t'(LastHw);
     block.pred.slots = block.slots;
@@ -1289,12 +1585,17 @@ module tb;
         guess = ($urandom_range(99) < knob_tage_noise_wrong) ? !noise_truth : noise_truth;
       end
       block.tage[s] = guess;
-      if (seen_use[s]) guess = seen_dir[s];
+      if (use_slot[s]) guess = loop_dir[s];
       if (guess) begin
         block.pred.taken = 1'b1;
         block.pred.end_offset = block.slots[s].offset;
       end
     end
+  endfunction
+
+  function automatic bit mispredicted(block_t block);
+    return block.true_taken != block.pred.taken ||
+        (block.true_taken && block.pred.end_offset != sq_hw_t'(block.true_end));
   endfunction
 
   function automatic sq_pred_update_t update_of(block_t block);
@@ -1351,29 +1652,34 @@ module tb;
     if (active_loops == 0 || active_loops > loops.size()) active_loops = loops.size();
     next_correct = 1'b1;
     flight.delete();
-    s0_valid = 1'b1;
-    s1_valid = 1'b0;
+    s2_valid = 1'b0;
+    s1_wait = 0;
     restore_pending = 1'b0;
-    last_advance = 0;
   endtask
 
-  // One cycle of the BPU and FTQ around the loop predictor
+  // One cycle of the BPU and FTQ around the loop predictor. The block in S2 takes its final
+  // prediction from the registered S1 results, and S1 holds its successor on that prediction,
+  // unless an S2 override squashes it.
   task automatic engine_cycle();
     int kind;
     int pending;
     int target;
     int unsigned partial;
     bit retiring;
-    block_t block;
+    bit s1_present;
+    bit staging;
+    block_t s1_block;
     block_t named;
 
-    // Redirects: 1 mispredict, 2 empty replay, 3 partial replay, 4 override
+    // Redirects: 1 mispredict, 2 empty replay, 3 partial replay, 4 override of the S2 block
     kind = 0;
     pending = -1;
     foreach (flight[i]) if (pending < 0 && flight[i].pending) pending = i;
     target = -1;
     partial = 0;
-    if (pending >= 0 && cycles >= flight[pending].redirect_at) begin
+    if (restore_pending) begin
+      kind = 0;
+    end else if (pending >= 0 && cycles >= flight[pending].redirect_at) begin
       kind = 1;
       target = pending;
     end else if (flight.size() > 0 && pending != 0 && $urandom_range(999) < knob_replay) begin
@@ -1395,37 +1701,51 @@ module tb;
           kind = 2;
         end
       end
-    end else if (last_advance == cycles && flight.size() > 0 && (s0_valid || s1_valid) &&
-                 $urandom_range(999) < knob_override) begin
+    end else if (s2_valid && $urandom_range(999) < knob_override) begin
       kind = 4;
     end
 
     if (knob_enable_toggle > 0 && $urandom_range(99999) < knob_enable_toggle)
       enable_state = !enable_state;
 
-    // S1 lookup, and the advance unless a redirect squashes the block
-    if (s1_valid) begin
-      block = make_block(next_walk, next_correct);
-      block.ptr = s1_ptr;
-      in.lookup_valid = 1'b1;
-      in.lookup_pc = block.pc;
-      in.lookup_slots = block.slots;
+    // S2: final prediction and the advance unless a redirect squashes the block
+    if (s2_valid) begin
+      predict(s2_block);
+      in.s2_valid = 1'b1;
+      in.s2_ptr = s2_block.ptr;
+      in.s2_pred = s2_block.pred;
+      in.advance_valid = !(kind >= 1 && kind <= 3);
     end
-    lookup_phase();
-    if (s1_valid) begin
-      predict(block);
-      block.meta = seen_meta;
-      block.meta.other_dir = block.tage[seen_meta.slot];
-      if (kind == 0) begin
-        in.advance_valid = 1'b1;
-        in.advance_ptr = block.ptr;
-        in.advance_pred = block.pred;
+
+    // S1: the successor of the S2 block, or of the last block that left S2
+    s1_present = 1'b0;
+    staging = 1'b0;
+    if (!restore_pending && s1_wait == 0 && !(kind >= 1 && kind <= 3) &&
+        flight.size() + s2_valid < FtqEntries) begin
+      walk_t walk;
+      bit correct;
+      walk = next_walk;
+      correct = next_correct;
+      if (s2_valid) begin
+        walk = successor(s2_block.walk, s2_block.pred.taken, s2_block.pred.end_offset);
+        correct = s2_block.correct && !mispredicted(s2_block);
       end
+      s1_block = make_block(walk, correct);
+      s1_present = $urandom_range(99) >= knob_bubble;
+    end
+    if (s1_present) begin
+      s1_block.ptr = alloc_ptr;
+      in.lookup_valid = 1'b1;
+      in.lookup_pc = (kind == 4) ? {$urandom, $urandom} : s1_block.pc;
+      staging = kind != 4;
+      in.stage = staging;
+      if (staging) void'(take_ptr());
     end
 
     if (restore_pending) begin
       in.restore_valid = 1'b1;
       in.restore_ptr = restore_saved.restore_ptr;
+      in.restore_pc = restore_saved.restore_pc;
       in.restore_meta = restore_saved.restore_meta;
       in.restore_end = restore_saved.restore_end;
       in.restore_taken = restore_saved.restore_taken;
@@ -1450,25 +1770,31 @@ module tb;
       target--;
     end
 
-    if (s1_valid && kind == 0) begin
-      block.advanced_at = cycles;
-      if (block.correct) begin
-        block.pending = block.pred.taken != block.true_taken ||
-            (block.true_taken && block.pred.end_offset != sq_hw_t'(block.true_end));
-        block.redirect_at = cycles + 1 + $urandom_range(knob_redirect_delay);
+    // The S2 block leaves for the FTQ with its metadata
+    if (s2_valid && !(kind >= 1 && kind <= 3)) begin
+      s2_block.meta = seen_meta;
+      s2_block.meta.other_dir = s2_block.tage[seen_meta.slot];
+      s2_block.advanced_at = cycles;
+      if (s2_block.correct) begin
+        s2_block.pending = mispredicted(s2_block);
+        s2_block.redirect_at = cycles + 1 + $urandom_range(knob_redirect_delay);
       end
-      next_walk = successor(block.walk, block.pred.taken, block.pred.end_offset);
-      next_correct = block.correct && !block.pending;
-      if (block.pending) mispredicts++;
-      flight.push_back(block);
-      last_advance = cycles;
+      next_walk = successor(s2_block.walk, s2_block.pred.taken, s2_block.pred.end_offset);
+      next_correct = s2_block.correct && !s2_block.pending;
+      if (s2_block.pending) mispredicts++;
+      flight.push_back(s2_block);
     end
+    s2_valid = staging;
+    if (staging) s2_block = s1_block;
+    if (s1_wait > 0) s1_wait--;
 
     if (kind >= 1 && kind <= 3) begin
       while (flight.size() > target + 1) void'(flight.pop_back());
       named = flight[target];
       restore_saved.restore_ptr = named.ptr;
+      restore_saved.restore_pc = named.pc;
       restore_saved.restore_meta = named.meta;
+      restore_saved.restore_meta.other_dir = 1'b0;
       restore_saved.restore_empty = 1'b0;
       unique case (kind)
         1: begin
@@ -1497,22 +1823,13 @@ module tb;
       restore_pending = 1'b1;
       next_correct = 1'b1;
       alloc_ptr = ptr_next(named.ptr);
-      s1_valid = 1'b0;
-      s0_valid = 1'b1;
+      s2_valid = 1'b0;
+      s1_wait = 1;
     end else if (kind == 4) begin
-      alloc_ptr = ptr_next(flight[flight.size()-1].ptr);
-      s1_valid = 1'b0;
-      s0_valid = 1'b1;
+      // The overridden block's successor reaches S1 two cycles on
       overrides++;
-    end else begin
-      // S0 moves to S1 and takes its FTQ entry, unless the FTQ is full
-      s1_valid = 1'b0;
-      if (s0_valid && flight.size() < FtqEntries) begin
-        s1_valid = 1'b1;
-        s1_ptr = take_ptr();
-        s0_valid = 1'b0;
-      end
-      if (!s0_valid) s0_valid = $urandom_range(99) >= knob_bubble;
+      s2_valid = 1'b0;
+      s1_wait = 1;
     end
   endtask
 
@@ -1675,11 +1992,14 @@ module tb;
     test_counted(1'b1, 3, 4);
     test_restore();
     test_marker();
-    test_rebase();
     test_allocation_in_flight();
     test_aging();
     test_wrap();
-    test_active();
+    test_body_mispredicts();
+    test_early_exit_restore();
+    test_committed_marker_restore();
+    test_inner_exit_outer_continue();
+    test_no_hit_redirect();
     test_useful();
     test_perf_attribution();
     test_enable();
@@ -1689,18 +2009,15 @@ module tb;
     foreach (minimum[i]) minimum[i] = 20;
     minimum[EvAllocateOverAdvance] = 1;
     minimum[EvAdvanceBeforeMarker] = 1;
-    minimum[EvRestoreKeptOut] = 0;
     minimum[EvFreeOverflow] = 1;
     minimum[EvResyncWithAdvance] = 1;
     minimum[EvWrong] = 10;
     minimum[EvHeld] = 1;
     minimum[EvUsefulDown] = 10;
-    minimum[EvRestoreRebaseLost] = 1;
-    minimum[EvSinceUnknown] = 1;
     minimum[EvChargeStale] = 5;
-    minimum[EvActiveOtherSlot] = 0;
-    minimum[EvActiveNotAdvanced] = 0;
     minimum[EvAgingTrained] = 0;
+    minimum[EvRestoreAddressNoHit] = 1;
+    minimum[EvRestoreOwnUnrecorded] = 1;
     for (int i = 0; i < EvCount; i++) begin
       event_e event_id;
       event_id = event_e'(i);

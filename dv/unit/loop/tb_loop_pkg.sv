@@ -23,20 +23,30 @@ package tb_loop_pkg;
     bit exit_seen;
     sq_ftq_ptr_t mark;
     bit mark_live;
-    int unsigned since;
   } entry_t;
+
+  // Values of one halfword as the S1 lookup forms them
+  typedef struct {
+    bit hit;
+    int unsigned entry;
+    bit confident;
+    bit predicts;
+    bit dir;
+  } halfword_t;
 
   // Inputs of one cycle
   typedef struct {
     bit enable;
     bit lookup_valid;
     sq_vaddr_t lookup_pc;
-    sq_br_slot_t [1:0] lookup_slots;
+    bit stage;
+    bit s2_valid;
+    sq_pred_t s2_pred;
     bit advance_valid;
-    sq_ftq_ptr_t advance_ptr;
-    sq_pred_t advance_pred;
+    sq_ftq_ptr_t s2_ptr;
     bit restore_valid;
     sq_ftq_ptr_t restore_ptr;
+    sq_vaddr_t restore_pc;
     sq_loop_meta_t restore_meta;
     sq_hw_t restore_end;
     bit restore_taken;
@@ -73,11 +83,12 @@ package tb_loop_pkg;
     EvRestoreExit,
     EvRestoreNotReached,
     EvRestoreEmpty,
-    EvRestoreKeptOut,
-    EvRestoreActive,
-    EvRestoreOutOfSync,
-    EvRestoreRebase,
-    EvRestoreRebaseLost,
+    EvRestoreRecent,
+    EvRestoreTwo,
+    EvRestoreOutOfSyncRecord,
+    EvRestoreAddress,
+    EvRestoreAddressNoHit,
+    EvRestoreOwnUnrecorded,
     EvRepair,
     EvDesync,
     EvResync,
@@ -97,13 +108,10 @@ package tb_loop_pkg;
     EvLost,
     EvAdvanceSlot1,
     EvAdvanceTwo,
-    EvActiveOtherSlot,
-    EvActiveNotAdvanced,
-    EvCheckpointActive,
-    EvCheckpointActiveBound,
-    EvCheckpointSlot1,
+    EvRecordRecent,
+    EvRecordTwoConfident,
     EvLeadSlot1,
-    EvSinceUnknown,
+    EvSlot1Yields,
     EvChargeStale,
     EvHeld,
     EvUsefulUp,
@@ -112,34 +120,40 @@ package tb_loop_pkg;
   } event_e;
 
   function automatic string meta_text(sq_loop_meta_t meta);
-    return $sformatf("cp %b hit %b slot %b entry %0d spec %0d sync %b exit %b conf %b avail %b used %b dir %b other %b",
-                     meta.cp, meta.hit, meta.slot, meta.entry, meta.spec, meta.in_sync,
-                     meta.exit_seen, meta.confident, meta.avail, meta.used, meta.dir,
-                     meta.other_dir);
+    return $sformatf(
+        "hit %b entry %0d %0d slot %b conf %b avail %b used %b dir %b other %b cp0 %b/%0d/%0d/%b/%b cp1 %b/%0d/%0d/%b/%b",
+        meta.hit, meta.entry[0], meta.entry[1], meta.slot, meta.confident, meta.avail, meta.used,
+        meta.dir, meta.other_dir, meta.cp[0].valid, meta.cp[0].entry, meta.cp[0].spec,
+        meta.cp[0].in_sync, meta.cp[0].exit_seen, meta.cp[1].valid, meta.cp[1].entry,
+        meta.cp[1].spec, meta.cp[1].in_sync, meta.cp[1].exit_seen);
   endfunction
 
   class loop_model;
     int unsigned entries;
     int unsigned packet_bits;
     int unsigned packet_hw;
-    int unsigned since_unknown;
     entry_t state[MaxLoopEntries];
     int unsigned events[EvCount];
 
-    // Usefulness counter, and the active entry
+    // Usefulness counter, and the two most recently advanced entries (-1 when not valid)
     int useful;
-    bit active_valid;
-    int unsigned active;
-    string active_cause;
+    int recent[2];
 
-    // Other candidates of the active entry while the specification leaves the choice open
-    int alternatives[$];
-    event_e alternative_events[$];
+    // Halfword values of this cycle's S1 lookup, and those registered for S2
+    halfword_t s1_view[16];
+    bit s1_enable;
+    bit s1_useful;
+    int unsigned s1_start;
+    bit view_valid;
+    halfword_t view[16];
+    bit view_enable;
+    bit view_useful;
+    int unsigned view_start;
 
-    // Entries bound by this cycle's lookup per slot, and its checkpointed entry, for the advance
+    // Entries bound by this cycle's S2 block per slot, and their offsets
     int bound[2];
     int unsigned bound_offset[2];
-    int checkpointed;
+    int lead_slot;
 
     function new(bit small_build);
       sq_cfg_t cfg;
@@ -147,7 +161,6 @@ package tb_loop_pkg;
       entries = cfg.LoopEntries;
       packet_bits = $clog2(cfg.FetchBytes);
       packet_hw = cfg.FetchBytes / 2;
-      since_unknown = small_build ? 31 : 63;
       foreach (events[i]) events[i] = 0;
       reset();
     endfunction
@@ -159,33 +172,18 @@ package tb_loop_pkg;
       end
       bound = '{-1, -1};
       bound_offset = '{0, 0};
-      checkpointed = -1;
+      lead_slot = 0;
       useful = UsefulReset;
-      active_valid = 1'b0;
-      active = 0;
-      close_alternatives();
-    endfunction
-
-    // Active entry as an int, -1 when there is none
-    function int active_entry();
-      return active_valid ? int'(active) : -1;
-    endfunction
-
-    function void set_active(int e);
-      active_valid = e >= 0;
-      if (e >= 0) active = e;
-    endfunction
-
-    function void add_alternative(int e, event_e event_id);
-      if (e == active_entry()) return;
-      foreach (alternatives[i]) if (alternatives[i] == e) return;
-      alternatives.push_back(e);
-      alternative_events.push_back(event_id);
-    endfunction
-
-    function void close_alternatives();
-      alternatives.delete();
-      alternative_events.delete();
+      recent = '{-1, -1};
+      view_valid = 1'b0;
+      foreach (view[h]) view[h] = '{default: 0};
+      foreach (s1_view[h]) s1_view[h] = '{default: 0};
+      s1_enable = 1'b0;
+      s1_useful = 1'b0;
+      s1_start = 0;
+      view_enable = 1'b0;
+      view_useful = 1'b0;
+      view_start = 0;
     endfunction
 
     function int unsigned tag_of(sq_vaddr_t pc);
@@ -219,103 +217,128 @@ package tb_loop_pkg;
       return -1;
     endfunction
 
-    // Entry that the active register takes from the entries of one advance, slot 0's first
-    function int choose_active(int advanced[$]);
-      if (advanced.size() == 0) return -1;
-      if (advanced.size() == 2 && advanced[1] == checkpointed) return advanced[1];
-      return advanced[0];
-    endfunction
-
     function bit confident(int e);
       return e >= 0 && state[e].conf == ConfMax;
     endfunction
 
-    function bit predicted_dir(int e);
-      return (state[e].spec != state[e].trip) ? state[e].dir : !state[e].dir;
+    static function bit predicted_dir(entry_t entry);
+      return (entry.spec != entry.trip) ? entry.dir : !entry.dir;
     endfunction
 
-    // S1 lookup, from the state at the start of the cycle. Only the leading entry predicts. The
-    // checkpoint takes a confident leading entry, else the active entry, else slot 0's bound entry,
-    // else slot 1's.
-    function lookup_out_t lookup(loop_in_t in, bit count);
-      lookup_out_t out;
+    function void leave_recent(int e);
+      foreach (recent[i]) if (recent[i] == e) recent[i] = -1;
+    endfunction
+
+    // First two distinct entries of a candidate list, confident ones first, each group in order
+    function void pick_two(int candidates[$], output int picked[$]);
+      int distinct[$];
+      picked.delete();
+      foreach (candidates[i]) begin
+        bit seen;
+        seen = candidates[i] < 0;
+        foreach (distinct[k]) if (distinct[k] == candidates[i]) seen = 1'b1;
+        if (!seen) distinct.push_back(candidates[i]);
+      end
+      foreach (distinct[i]) if (picked.size() < 2 && confident(distinct[i])) picked.push_back(distinct[i]);
+      foreach (distinct[i]) if (picked.size() < 2 && !confident(distinct[i])) picked.push_back(distinct[i]);
+    endfunction
+
+    // S1 halfword values of a packet, from the entries as given
+    function void form_view(entry_t table_view[MaxLoopEntries], sq_vaddr_t pc, bit enable,
+                            int useful_now);
       int unsigned tag;
-      int unsigned start;
-      int lead;
-      int cp;
-      int cp_slot;
-      entry_t entry;
+      tag = tag_of(pc);
+      s1_start = start_of(pc);
+      s1_enable = enable;
+      s1_useful = useful_now >= 0;
+      foreach (s1_view[h]) s1_view[h] = '{default: 0};
+      for (int h = int'(s1_start); h < int'(packet_hw); h++)
+        for (int e = 0; e < entries; e++) begin
+          if (!table_view[e].valid || table_view[e].tag != tag || table_view[e].offset != h) continue;
+          s1_view[h].hit = 1'b1;
+          s1_view[h].entry = e;
+          s1_view[h].confident = table_view[e].conf == ConfMax;
+          s1_view[h].predicts = s1_view[h].confident && table_view[e].in_sync;
+          s1_view[h].dir = predicted_dir(table_view[e]);
+        end
+    endfunction
+
+    // S1 outputs of the cycle's lookup
+    function bit s1_use(int h);
+      return h >= int'(s1_start) && s1_view[h].predicts && s1_enable && s1_useful;
+    endfunction
+
+    // S2 binding from the registered halfword values and the block's final prediction slots, and
+    // the checkpoint of the entries as they are before the block
+    function lookup_out_t bind_s2(loop_in_t in, bit count);
+      lookup_out_t out;
+      int own[2];
+      int candidates[$];
+      int picked[$];
+      halfword_t value[2];
 
       out.use_slot = '0;
       out.dir = '0;
       out.meta = '0;
       bound = '{-1, -1};
-      checkpointed = -1;
-      if (!in.lookup_valid) return out;
-      tag = tag_of(in.lookup_pc);
-      start = start_of(in.lookup_pc);
+      lead_slot = 0;
+      if (!in.s2_valid || !view_valid) return out;
       for (int s = 0; s < 2; s++) begin
-        if (!in.lookup_slots[s].valid || in.lookup_slots[s].kind != SqCfiBranch) continue;
-        if (int'(in.lookup_slots[s].offset) < start) continue;
-        bound[s] = find(tag, in.lookup_slots[s].offset);
-        bound_offset[s] = in.lookup_slots[s].offset;
+        sq_br_slot_t slot;
+        value[s] = '{default: 0};
+        slot = in.s2_pred.slots[s];
+        if (!slot.valid || slot.kind != SqCfiBranch || int'(slot.offset) < int'(view_start)) continue;
+        value[s] = view[slot.offset];
+        if (!value[s].hit) continue;
+        bound[s] = value[s].entry;
+        bound_offset[s] = slot.offset;
+        out.meta.hit[s] = 1'b1;
+        out.meta.entry[s] = LoopEntryBits'(value[s].entry);
       end
 
-      // Leading entry: slot 0's when confident, slot 1's when only that one is
-      lead = -1;
-      if (bound[0] >= 0 && bound[1] >= 0) lead = confident(bound[0]) ? 0 : confident(bound[1]) ? 1 : -1;
-      else if (bound[0] >= 0) lead = 0;
-      else if (bound[1] >= 0) lead = 1;
-
-      // Checkpointed entry and the slot it is bound to
-      cp = -1;
-      cp_slot = -1;
-      if (lead >= 0 && confident(bound[lead])) begin
-        cp = bound[lead];
-        cp_slot = lead;
-      end else if (active_valid) begin
-        cp = int'(active);
-        for (int s = 1; s >= 0; s--) if (bound[s] == cp) cp_slot = s;
-      end else if (bound[0] >= 0) begin
-        cp = bound[0];
-        cp_slot = 0;
-      end else if (bound[1] >= 0) begin
-        cp = bound[1];
-        cp_slot = 1;
+      // Use per slot; slot 1 yields to a confident entry on slot 0
+      for (int s = 0; s < 2; s++) begin
+        out.use_slot[s] = bound[s] >= 0 && value[s].predicts && view_enable && view_useful;
+        out.dir[s] = value[s].dir;
       end
-      if (cp < 0) return out;
-      checkpointed = cp;
-      entry = state[cp];
-      out.meta.cp = 1'b1;
-      out.meta.entry = LoopEntryBits'(cp);
-      out.meta.spec = LoopCountBits'(entry.spec);
-      out.meta.in_sync = entry.in_sync;
-      out.meta.exit_seen = entry.exit_seen;
-      if (count && cp_slot < 0) events[EvCheckpointActive]++;
-      if (count && cp_slot >= 0 && active_valid && cp == int'(active) && !confident(cp))
-        events[EvCheckpointActiveBound]++;
-      if (cp_slot < 0) return out;
-
-      out.meta.hit = 1'b1;
-      out.meta.slot = cp_slot[0];
-      out.meta.confident = confident(cp);
-      out.meta.avail = out.meta.confident && entry.in_sync;
-      out.meta.used = out.meta.avail && in.enable && useful >= 0;
-      out.meta.dir = predicted_dir(cp);
-      out.use_slot[cp_slot] = out.meta.used;
-      out.dir[cp_slot] = out.meta.dir;
-      if (count) begin
-        events[EvLookupHit]++;
-        if (cp_slot == 1) events[EvCheckpointSlot1]++;
-        if (cp_slot == 1 && bound[0] >= 0 && out.meta.confident) events[EvLeadSlot1]++;
-        if (out.meta.used) events[EvUsed]++;
-        if (out.meta.used && out.meta.dir != entry.dir) events[EvUsedExit]++;
-        if (out.meta.avail && in.enable && !out.meta.used) events[EvHeld]++;
+      if (bound[0] >= 0 && value[0].confident) begin
+        if (count && out.use_slot[1]) events[EvSlot1Yields]++;
+        out.use_slot[1] = 1'b0;
       end
+
+      lead_slot = (bound[1] >= 0 && value[1].confident && !(bound[0] >= 0 && value[0].confident)) ? 1 : 0;
+      if (bound[lead_slot] >= 0) begin
+        out.meta.slot = lead_slot[0];
+        out.meta.confident = value[lead_slot].confident;
+        out.meta.avail = value[lead_slot].predicts;
+        out.meta.used = out.use_slot[lead_slot];
+        out.meta.dir = value[lead_slot].dir;
+        if (count) begin
+          events[EvLookupHit]++;
+          if (lead_slot == 1 && bound[0] >= 0) events[EvLeadSlot1]++;
+          if (out.meta.used) events[EvUsed]++;
+          if (out.meta.used && out.meta.dir != state[bound[lead_slot]].dir) events[EvUsedExit]++;
+          if (out.meta.avail && view_enable && !out.meta.used) events[EvHeld]++;
+        end
+      end
+
+      // Checkpoint records: own entries, leading slot first, then recent
+      candidates = '{bound[lead_slot], bound[1-lead_slot], recent[0], recent[1]};
+      pick_two(candidates, picked);
+      foreach (picked[i]) begin
+        out.meta.cp[i].valid = 1'b1;
+        out.meta.cp[i].entry = LoopEntryBits'(picked[i]);
+        out.meta.cp[i].spec = LoopCountBits'(state[picked[i]].spec);
+        out.meta.cp[i].in_sync = state[picked[i]].in_sync;
+        out.meta.cp[i].exit_seen = state[picked[i]].exit_seen;
+        if (count && picked[i] != bound[0] && picked[i] != bound[1]) events[EvRecordRecent]++;
+      end
+      if (count && picked.size() == 2 && confident(picked[0]) && confident(picked[1]))
+        events[EvRecordTwoConfident]++;
       return out;
     endfunction
 
-    // Outcome of a slot at offset, given a block's end and taken bit: 0 continue, 1 exit, 2 not reached
+    // Outcome of a branch at offset, given a block's end and taken bit: 0 continue, 1 exit, 2 none
     static function int slot_outcome(int unsigned offset, bit dir, int unsigned end_offset, bit taken);
       bit outcome;
       if (offset > end_offset) return 2;
@@ -333,68 +356,67 @@ package tb_loop_pkg;
 
     function void restore(loop_in_t in, inout perf_out_t perf);
       sq_loop_meta_t meta;
-      int e;
-      bit stale;
-      int outcome;
-      int unsigned rebased;
+      int step[MaxLoopEntries];
+      bit restored[MaxLoopEntries];
+      bit forced_out[MaxLoopEntries];
+      int by_address;
+      int restored_count;
 
       meta = in.restore_meta;
-      e = meta.cp ? int'(meta.entry) : -1;
-      stale = 1'b1;
-      if (e >= 0) begin
-        stale = !state[e].valid ||
-            (!state[e].in_sync && at_or_younger(state[e].mark, in.restore_ptr));
-        if (meta.in_sync && stale) events[EvRestoreKeptOut]++;
-
-        // Step of the checkpointed entry: only a bound one has one
-        outcome = 2;
-        if (meta.hit && !in.restore_empty)
-          outcome = slot_outcome(state[e].offset, state[e].dir, in.restore_end, in.restore_taken);
-
-        if (!stale && meta.in_sync) begin
-          state[e].spec = advance_by(meta.spec, outcome);
-          state[e].in_sync = 1'b1;
-          state[e].exit_seen = 1'b0;
-          state[e].mark = in.restore_ptr;
-          state[e].mark_live = 1'b1;
-          if (!meta.hit) events[EvRestoreActive]++;
-          else if (in.restore_empty) events[EvRestoreEmpty]++;
-          else events[int'(EvRestoreContinue)+outcome]++;
-        end else if (!stale && !meta.in_sync && !state[e].in_sync) begin
-          state[e].spec = advance_by(meta.spec, outcome);
-          state[e].exit_seen = meta.exit_seen || outcome == 1;
-          events[EvRestoreOutOfSync]++;
-        end else if (!stale && !meta.in_sync &&
-                     (meta.exit_seen || state[e].since != since_unknown)) begin
-          // Resynced since B's lookup, at the marker that the checkpoint counted from
-          rebased = meta.exit_seen ? meta.spec :
-              state[e].committed - state[e].since + meta.spec;
-          if (rebased > CountMax) rebased = CountMax;
-          state[e].spec = advance_by(rebased, outcome);
-          state[e].in_sync = 1'b1;
-          state[e].exit_seen = 1'b0;
-          state[e].mark = in.restore_ptr;
-          state[e].mark_live = 1'b1;
-          events[EvRestoreRebase]++;
-        end else begin
-          // Stale, or resynced with the count since the resync lost: out of sync below
-          if (!stale) events[EvRestoreRebaseLost]++;
-          e = -1;
-        end
+      foreach (step[e]) begin
+        step[e] = 2;
+        restored[e] = 1'b0;
+        forced_out[e] = 1'b0;
       end
 
-      // The active entry goes back to the one of the checkpoint, unless that is stale
-      close_alternatives();
-      active_valid = meta.cp && !stale;
-      active = meta.entry;
-      active_cause = $sformatf("restore of %0d:%0d, checkpoint %p, entry %p", in.restore_ptr.phase,
-                               in.restore_ptr.idx, meta, state[meta.entry]);
+      // Steps of B's own entries and of the entry at the redirect's offset
+      for (int s = 0; s < 2; s++) begin
+        int e;
+        if (!meta.hit[s]) continue;
+        e = meta.entry[s];
+        if (!state[e].valid || in.restore_empty) continue;
+        step[e] = slot_outcome(state[e].offset, state[e].dir, in.restore_end, in.restore_taken);
+      end
+      by_address = in.restore_empty ? -1 : find(tag_of(in.restore_pc), in.restore_end);
+      if (by_address >= 0) begin
+        step[by_address] = slot_outcome(in.restore_end, state[by_address].dir, in.restore_end,
+                                        in.restore_taken);
+        events[EvRestoreAddress]++;
+        if (!(meta.hit[0] && meta.entry[0] == by_address) &&
+            !(meta.hit[1] && meta.entry[1] == by_address))
+          events[EvRestoreAddressNoHit]++;
+      end
 
-      // Entries advanced by squashed blocks, and every out-of-sync entry
+      // Records saved in sync go back; one saved out of sync goes out of sync at B
+      restored_count = 0;
+      for (int i = 0; i < 2; i++) begin
+        int e;
+        if (!meta.cp[i].valid) continue;
+        e = meta.cp[i].entry;
+        if (!state[e].valid) continue;
+        if (!meta.cp[i].in_sync) begin
+          forced_out[e] = 1'b1;
+          events[EvRestoreOutOfSyncRecord]++;
+          continue;
+        end
+        restored[e] = 1'b1;
+        restored_count++;
+        state[e].spec = advance_by(meta.cp[i].spec, step[e]);
+        state[e].in_sync = 1'b1;
+        state[e].exit_seen = 1'b0;
+        state[e].mark = in.restore_ptr;
+        state[e].mark_live = 1'b1;
+        if (!(meta.hit[0] && meta.entry[0] == e) && !(meta.hit[1] && meta.entry[1] == e))
+          events[EvRestoreRecent]++;
+        else if (in.restore_empty) events[EvRestoreEmpty]++;
+        else events[int'(EvRestoreContinue)+step[e]]++;
+      end
+      if (restored_count == 2) events[EvRestoreTwo]++;
+
       for (int x = 0; x < entries; x++) begin
-        if (x == e || !state[x].valid) continue;
-        if ((state[x].mark_live && at_or_younger(state[x].mark, in.restore_ptr)) ||
-            !state[x].in_sync) begin
+        if (restored[x] || !state[x].valid) continue;
+        if (forced_out[x] || !state[x].in_sync ||
+            (state[x].mark_live && at_or_younger(state[x].mark, in.restore_ptr))) begin
           if (state[x].in_sync) begin
             perf.desync++;
             events[EvDesync]++;
@@ -404,18 +426,27 @@ package tb_loop_pkg;
           state[x].mark_live = 1'b1;
           state[x].spec = 0;
           state[x].exit_seen = 1'b0;
+        end else if (step[x] != 2) begin
+          // An in-sync entry that no record names takes its step
+          state[x].spec = advance_by(state[x].spec, step[x]);
+          events[EvRestoreOwnUnrecorded]++;
         end
       end
+
+      // recent holds the records' entries
+      recent = '{-1, -1};
+      for (int i = 0; i < 2; i++)
+        if (meta.cp[i].valid && state[meta.cp[i].entry].valid) recent[i] = meta.cp[i].entry;
     endfunction
 
     function void free(int e);
       state[e].valid = 1'b0;
       state[e].age = 0;
-      if (active == e) active_valid = 1'b0;
-      foreach (alternatives[i]) if (alternatives[i] == e) alternatives[i] = -1;
+      leave_recent(e);
     endfunction
 
-    // One cycle: perf outputs of the cycle, then the state at the next edge
+    // One cycle: perf outputs of the cycle, then the state at the next edge. The S2 binding must
+    // have been formed by bind_s2() in the same cycle.
     function perf_out_t step(loop_in_t in);
       perf_out_t perf;
       bit [MaxLoopEntries-1:0] trained;
@@ -426,6 +457,9 @@ package tb_loop_pkg;
       bit [1:0] loop_for;
       int unsigned tag;
       int allocated;
+      int useful_before;
+      entry_t prior[MaxLoopEntries];
+      entry_t forwarded[MaxLoopEntries];
 
       perf.right = '0;
       perf.wrong = '0;
@@ -433,15 +467,21 @@ package tb_loop_pkg;
       perf.desync = 0;
       trained = '0;
       allocated = -1;
+      prior = state;
+      forwarded = state;
+      useful_before = useful;
 
       if (in.restore_valid) restore(in, perf);
 
       // Commit update: training and perf events
       if (in.retire_valid && in.update.valid) begin
+        sq_br_slot_t loop_slot;
+        int lead_entry;
         tag = tag_of(in.update.pc);
+        loop_slot = in.update.pred_slots[in.update.meta.loop.slot];
+        lead_entry = in.update.meta.loop.entry[in.update.meta.loop.slot];
         for (int j = 0; j < 2; j++) begin
           sq_pd_cfi_t cfi;
-          sq_br_slot_t loop_slot;
           cfi = in.update.pd.cfi[j];
           executed[j] = cfi.valid && cfi.kind == SqCfiBranch && cfi.offset <= in.update.end_offset;
           outcome[j] = in.update.br_taken[j];
@@ -449,18 +489,16 @@ package tb_loop_pkg;
           for (int s = 1; s >= 0; s--)
             if (in.update.pred_slots[s].valid && in.update.pred_slots[s].offset == cfi.offset)
               tage_taken[j] = in.update.meta.tage[s].taken;
-          loop_slot = in.update.pred_slots[in.update.meta.loop.slot];
-          loop_for[j] = executed[j] && in.update.meta.loop.hit && loop_slot.valid &&
-              loop_slot.offset == cfi.offset;
+          loop_for[j] = executed[j] && in.update.meta.loop.hit[in.update.meta.loop.slot] &&
+              loop_slot.valid && loop_slot.offset == cfi.offset;
           held[j] = executed[j] && find(tag, cfi.offset) >= 0;
           if (loop_for[j] && in.update.meta.loop.used) begin
             perf.right[j] = in.update.meta.loop.dir == outcome[j];
             perf.wrong[j] = in.update.meta.loop.dir != outcome[j];
           end
           perf.lost[j] = loop_for[j] && in.update.meta.loop.confident &&
-              !in.update.meta.loop.in_sync;
-          if (loop_for[j] && in.update.meta.loop.avail &&
-              find(tag, cfi.offset) != int'(in.update.meta.loop.entry))
+              !in.update.meta.loop.avail;
+          if (loop_for[j] && in.update.meta.loop.avail && find(tag, cfi.offset) != lead_entry)
             events[EvChargeStale]++;
           if (perf.right[j]) events[EvRight]++;
           if (perf.wrong[j]) events[EvWrong]++;
@@ -492,10 +530,6 @@ package tb_loop_pkg;
               continue;
             end
             state[e].committed++;
-            if (state[e].since != since_unknown) begin
-              state[e].since++;
-              if (state[e].since == since_unknown) events[EvSinceUnknown]++;
-            end
           end else begin
             if (state[e].committed == 0) begin
               free(e);
@@ -510,10 +544,9 @@ package tb_loop_pkg;
               state[e].conf = 0;
             end
             state[e].committed = 0;
-            state[e].since = since_unknown;
           end
           // Only the entry that the metadata names, while it still holds the branch
-          if (loop_for[j] && in.update.meta.loop.avail && e == in.update.meta.loop.entry) begin
+          if (loop_for[j] && in.update.meta.loop.avail && e == lead_entry) begin
             if (in.update.meta.loop.dir == outcome[j] &&
                 in.update.meta.loop.other_dir != outcome[j]) begin
               if (state[e].age < AgeMax) state[e].age++;
@@ -538,7 +571,7 @@ package tb_loop_pkg;
               state[e].spec = state[e].committed + state[e].spec;
               if (state[e].spec > CountMax) state[e].spec = CountMax;
             end
-            state[e].since = 0;
+            state[e].exit_seen = 1'b0;
 
             // The youngest block is at or younger than every advance since the marker
             state[e].mark = in.youngest;
@@ -581,13 +614,11 @@ package tb_loop_pkg;
             state[victim].conf = 0;
             state[victim].age = AgeMax;
             state[victim].spec = 0;
-            state[victim].since = since_unknown;
             state[victim].exit_seen = 1'b0;
             state[victim].mark = in.youngest;
             state[victim].in_sync = in.youngest == in.retire_ptr;
             state[victim].mark_live = !state[victim].in_sync;
-            if (active == victim) active_valid = 1'b0;
-            foreach (alternatives[i]) if (alternatives[i] == victim) alternatives[i] = -1;
+            leave_recent(victim);
             allocated = victim;
             events[EvAllocate]++;
             if (state[victim].in_sync) events[EvAllocateInSync]++;
@@ -596,68 +627,65 @@ package tb_loop_pkg;
         end
       end
 
-      // S1-to-S2 advance of every bound entry at or before the final end. The active entry takes
-      // the advanced one, the checkpointed one when two advance.
+      // S2 advance of the block's own entries at or before its final end, leading slot first,
+      // and the S1 view of the same cycle with that advance forwarded
       if (in.advance_valid) begin
         int advanced[$];
-        int reached[$];
-        int chosen;
-        for (int s = 0; s < 2; s++) begin
+        int candidates[$];
+        int picked[$];
+        for (int k = 0; k < 2; k++) begin
+          int s;
           int e;
           bit taken;
           bit continues;
+          s = (k == 0) ? lead_slot : 1 - lead_slot;
           e = bound[s];
-          if (e < 0 || bound_offset[s] > in.advance_pred.end_offset) continue;
+          if (e < 0 || bound_offset[s] > in.s2_pred.end_offset) continue;
 
-          // An entry freed by this cycle's training neither advances nor becomes active
+          // An entry freed by this cycle's training neither advances nor enters recent
           if (!state[e].valid) continue;
           if (e == allocated) begin
             events[EvAllocateOverAdvance]++;
             continue;
           end
-          reached.push_back(e);
-          taken = in.advance_pred.taken && in.advance_pred.end_offset == bound_offset[s];
+          taken = in.s2_pred.taken && in.s2_pred.end_offset == bound_offset[s];
           continues = taken == state[e].dir;
           if (state[e].in_sync) begin
             state[e].spec = continues ? add_one(state[e].spec) : 0;
-            state[e].mark = in.advance_ptr;
+            state[e].mark = in.s2_ptr;
             state[e].mark_live = 1'b1;
             events[EvAdvanceSync]++;
-          end else if (younger(in.advance_ptr, state[e].mark)) begin
+          end else if (younger(in.s2_ptr, state[e].mark)) begin
             state[e].spec = continues ? add_one(state[e].spec) : 0;
             if (!continues) state[e].exit_seen = 1'b1;
             events[EvAdvanceOutOfSync]++;
-            if (in.advance_ptr.phase != state[e].mark.phase) events[EvAdvanceAcrossWrap]++;
+            if (in.s2_ptr.phase != state[e].mark.phase) events[EvAdvanceAcrossWrap]++;
           end else begin
             events[EvAdvanceBeforeMarker]++;
             continue;
           end
+          if (prior[e].in_sync || younger(in.s2_ptr, prior[e].mark))
+            forwarded[e].spec = continues ? add_one(prior[e].spec) : 0;
           if (s == 1) events[EvAdvanceSlot1]++;
           advanced.push_back(e);
         end
         if (advanced.size() == 2) events[EvAdvanceTwo]++;
+        candidates = advanced;
+        candidates.push_back(recent[0]);
+        candidates.push_back(recent[1]);
+        pick_two(candidates, picked);
+        recent = '{-1, -1};
+        foreach (picked[i]) recent[i] = picked[i];
+      end
 
-        // The specification leaves two choices open, so the model keeps the other candidates
-        // until a checkpoint tells them apart: which entry is taken when two advance and neither
-        // is checkpointed, and whether an out-of-sync entry bound at or before the end counts
-        // when the block is not younger than its marker
-        chosen = choose_active(advanced);
-        if (chosen >= 0 || reached.size() > 0) begin
-          if (chosen >= 0) begin
-            close_alternatives();
-            set_active(chosen);
-          end
-          if (advanced.size() == 2 && chosen != checkpointed)
-            add_alternative(advanced[1], EvActiveOtherSlot);
-          if (reached.size() != advanced.size()) begin
-            add_alternative(choose_active(reached), EvActiveNotAdvanced);
-            if (reached.size() == 2 && reached[0] != checkpointed && reached[1] != checkpointed)
-              add_alternative(reached[1], EvActiveNotAdvanced);
-          end
-          active_cause = $sformatf("advance of %0d:%0d, bound %0d %0d, checkpoint %0d, entry %p",
-                                   in.advance_ptr.phase, in.advance_ptr.idx, bound[0], bound[1],
-                                   checkpointed, state[active]);
-        end
+      // S1 values, registered for S2 when the block moves on
+      if (in.lookup_valid) form_view(forwarded, in.lookup_pc, in.enable, useful_before);
+      if (in.stage) begin
+        view_valid = 1'b1;
+        view = s1_view;
+        view_enable = s1_enable;
+        view_useful = s1_useful;
+        view_start = s1_start;
       end
       return perf;
     endfunction
