@@ -397,8 +397,7 @@ module tb;
 
   // ---------------------------------------------------------------------------------------------
   // Directed stimulus: blocks of one or two conditional branches, retired in order from a queue.
-  // A block takes a cycle in S1 and the next in S2; hand_block runs them apart, and the piped
-  // form overlaps the S1 of one block with the S2 of the one before.
+  // A block takes a cycle in S1 and the next in S2.
 
   typedef struct {
     sq_ftq_ptr_t ptr;
@@ -499,38 +498,26 @@ module tb;
     if (s1_present) pipe_block = next;
   endtask
 
-  // Block into S1, behind the piped one
-  task automatic pipe_block_full(sq_ftq_ptr_t ptr, sq_vaddr_t pc, sq_br_slot_t [1:0] slots,
-                                 sq_br_slot_t [1:0] branches, bit taken, int unsigned end_offset);
-    pipe_cycle(1'b1, make_hand(ptr, pc, slots, branches, taken, end_offset));
-  endtask
-
-  task automatic pipe(sq_vaddr_t pc, int unsigned offset, bit taken);
-    pipe_block_full(take_ptr(), pc, one_branch(offset), one_branch(offset), taken,
-                    taken ? offset : LastHw);
-  endtask
-
-  // S2 of the piped block with S1 empty; an armed retirement goes in that cycle
-  task automatic pipe_flush();
-    hand_block_t none;
-    none = '{default: 0};
-    if (pipe_full) pipe_cycle(1'b0, none);
-  endtask
-
   // A block through S1 and S2 on its own. An armed retirement goes in its S2 cycle, beside the
-  // advance.
+  // advance. One call of pipe_cycle serves both cycles to keep the inlined code small.
   task automatic hand_block_full(sq_ftq_ptr_t ptr, sq_vaddr_t pc, sq_br_slot_t [1:0] slots,
                                  sq_br_slot_t [1:0] branches, bit taken, int unsigned end_offset);
     loop_in_t armed;
+    hand_block_t next;
+    hand_block_t none;
     armed = in;
+    next = make_hand(ptr, pc, slots, branches, taken, end_offset);
+    none = '{default: 0};
     in.retire_valid = 1'b0;
-    pipe_flush();
     in.update = '0;
-    pipe_block_full(ptr, pc, slots, branches, taken, end_offset);
-    in.retire_valid = armed.retire_valid;
-    in.retire_ptr = armed.retire_ptr;
-    in.update = armed.update;
-    pipe_flush();
+    for (int step = 1; step < 3; step++) begin
+      if (step == 2) begin
+        in.retire_valid = armed.retire_valid;
+        in.retire_ptr = armed.retire_ptr;
+        in.update = armed.update;
+      end
+      pipe_cycle(step == 1, (step == 1) ? next : none);
+    end
   endtask
 
   task automatic hand_block_at(sq_ftq_ptr_t ptr, sq_vaddr_t pc, int unsigned offset, bit taken);
@@ -579,7 +566,6 @@ module tb;
   endfunction
 
   task automatic retire_blocks(int unsigned count);
-    pipe_flush();
     repeat (count) begin
       arm_retire();
       cycle();
@@ -587,13 +573,14 @@ module tb;
   endtask
 
   task automatic drain();
-    pipe_flush();
-    retire_blocks(hand_q.size());
+    while (hand_q.size() > 0) begin
+      arm_retire();
+      cycle();
+    end
   endtask
 
   task automatic retire_through(sq_ftq_ptr_t ptr);
     bit done;
-    pipe_flush();
     done = 1'b0;
     while (!done && hand_q.size() > 0) begin
       done = hand_q[0].ptr == ptr;
@@ -606,28 +593,30 @@ module tb;
   // outcome for its retirement.
   task automatic hand_redirect(sq_ftq_ptr_t ptr, int unsigned end_offset, bit taken, bit empty);
     int index;
-    pipe_flush();
-    cycle();
-    index = -1;
-    foreach (hand_q[i]) if (hand_q[i].ptr == ptr) index = i;
-    if (index < 0) $fatal(1, "tb: redirect names a block that is not in flight");
-    while (hand_q.size() > index + 1) void'(hand_q.pop_back());
-    alloc_ptr = ptr_next(ptr);
-    in.restore_valid = 1'b1;
-    in.restore_ptr = ptr;
-    in.restore_meta = hand_q[index].meta;
-    in.restore_meta.other_dir = 1'b0;
-    in.restore_pc = hand_q[index].pc;
-    in.restore_end = sq_hw_t'(end_offset);
-    in.restore_taken = taken;
-    in.restore_empty = empty;
-    if (empty) begin
-      hand_q[index].empty = 1'b1;
-    end else begin
-      hand_q[index].taken = taken;
-      hand_q[index].end_offset = end_offset;
+    for (int step = 0; step < 2; step++) begin
+      if (step == 1) begin
+        index = -1;
+        foreach (hand_q[i]) if (hand_q[i].ptr == ptr) index = i;
+        if (index < 0) $fatal(1, "tb: redirect names a block that is not in flight");
+        while (hand_q.size() > index + 1) void'(hand_q.pop_back());
+        alloc_ptr = ptr_next(ptr);
+        in.restore_valid = 1'b1;
+        in.restore_ptr = ptr;
+        in.restore_meta = hand_q[index].meta;
+        in.restore_meta.other_dir = 1'b0;
+        in.restore_pc = hand_q[index].pc;
+        in.restore_end = sq_hw_t'(end_offset);
+        in.restore_taken = taken;
+        in.restore_empty = empty;
+        if (empty) begin
+          hand_q[index].empty = 1'b1;
+        end else begin
+          hand_q[index].taken = taken;
+          hand_q[index].end_offset = end_offset;
+        end
+      end
+      cycle();
     end
-    cycle();
   endtask
 
   // Own entry of a slot, and the record of an entry, in the last block's metadata
@@ -808,7 +797,6 @@ module tb;
     // blocks after it retire before the marker.
     squash_after_c(PcB, OffB, named);
     hand_block(PcB, OffB, 1'b1);
-    pipe_flush();
     while (hand_q[0].ptr != named) begin
       arm_retire();
       cycle();
@@ -1040,7 +1028,6 @@ module tb;
   endfunction
 
   task automatic retire_down_to(int unsigned in_flight);
-    pipe_flush();
     while (hand_q.size() > in_flight) begin
       arm_retire_exits_missed();
       cycle();
@@ -1227,8 +1214,7 @@ module tb;
     // Trips of 2 for both, learned with TAGE missing every exit
     repeat (6) begin
       for (int o = 0; o <= 2; o++) nest_pass(o < 2);
-      pipe_flush();
-      while (hand_q.size() > 0) begin
+        while (hand_q.size() > 0) begin
         arm_retire_nest();
         cycle();
       end
@@ -1253,7 +1239,6 @@ module tb;
       expect_record("I recorded in the exit block", 1, 2, 1'b1);
       expect_record("O recorded in the exit block", 0, o, 1'b1);
     end
-    pipe_flush();
     while (hand_q.size() > 0) begin
       arm_retire_nest();
       cycle();
@@ -1277,7 +1262,6 @@ module tb;
                     OffE);
     expect_record("I restored and stepped by its exit", 1, 0, 1'b1);
     expect_record("O restored and stepped by its continue", 0, 1, 1'b1);
-    pipe_flush();
     while (hand_q.size() > 0) begin
       arm_retire_nest();
       cycle();
