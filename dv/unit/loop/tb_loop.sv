@@ -1879,7 +1879,9 @@ module tb;
     repeat (800) engine_cycle();
     expect_true(dut_used > 0, "loop predictions before the disable");
 
+    // The block in S2 was looked up before the disable and may still use its prediction
     enable_state = 1'b0;
+    engine_cycle();
     used_before = dut_used;
     mispredicts = 0;
     repeat (600) engine_cycle();
