@@ -350,8 +350,8 @@ Checkpoint. Each block's metadata also keeps two checkpoint records, each with a
 entry number and the entry's ``spec``, ``in_sync`` and ``exit_seen`` before the block. The
 candidates are, in this order, the leading slot's own entry, the other slot's own entry,
 ``recent[0]`` and ``recent[1]`` (a ``recent`` entry that is also an own entry appears once). The
-records take the first two candidates that are confident and, when fewer than two are, the first
-of the others in the same order. For example, a block whose own entry belongs to a body branch
+records take up to two candidates, the confident ones first and then the others, each group in the
+order above, so a block with one candidate or none keeps one record or none. For example, a block whose own entry belongs to a body branch
 that is not confident keeps the loop's confident entry from ``recent`` and then its own entry.
 Confident entries go first because only they predict, and an entry that is not confident resyncs
 at its marker without cost.

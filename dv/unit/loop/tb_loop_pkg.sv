@@ -323,10 +323,9 @@ package tb_loop_pkg;
       end
 
       // Checkpoint records: own entries, leading slot first, then recent
-      // Confident candidates first, and then the first of the others alone
+      // Up to two records, the confident candidates first and then the others
       candidates = '{bound[lead_slot], bound[1-lead_slot], recent[0], recent[1]};
       pick_two(candidates, picked);
-      if (picked.size() == 2 && !confident(picked[0])) void'(picked.pop_back());
       foreach (picked[i]) begin
         out.meta.cp[i].valid = 1'b1;
         out.meta.cp[i].entry = LoopEntryBits'(picked[i]);
