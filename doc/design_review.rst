@@ -508,6 +508,97 @@ of accuracy at the design's update timing.
        cycle from a monitor as a timing input.
      - every row with ``+mpki_check``; the ``MEASURE loop and corrector`` line with LOOP_LOST
 
+Review of the loop predictor's S2 binding, its two-entry restore and the model's block rules
+--------------------------------------------------------------------------------------------
+
+Before the change, one reviewer who had no part in it worked cases through the changed loop section
+and the model's scoring rules (L6 to L10). The last three rows are the findings of the review of
+the previous round's results, which led to the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 7 30 26
+
+   * - id
+     - failing case
+     - severity
+     - fix in the plan
+     - covered by
+   * - L6
+     - The checkpoint saved count and in-sync bit but not exit-seen or the marker. An out-of-sync
+       entry predicts an early exit in block B (count 0, exit-seen set); a redirect names B and
+       puts the count back with exit-seen still set, so the marker's resync takes the count alone,
+       20 low. Or an entry saved out of sync whose marker has since committed gets back a squashed
+       marker and counts four iterations twice.
+     - high
+     - The checkpoint holds count, in-sync and exit-seen. An entry saved in sync gets its count
+       back and B as its last advancing block. One saved out of sync takes the rule of an entry
+       outside the checkpoint (marker B, count 0). Every count restart clears exit-seen.
+     - loop unit cases ``test_early_exit_restore`` and ``test_committed_marker_restore``
+       (``loop_large``, ``loop_small``)
+   * - L7
+     - A block that ends an inner loop at slot 0 and continues the outer loop at slot 1 uses two
+       loop entries, but the metadata kept one hit, so the other entry was neither advanced nor
+       checkpointed nor given its corrected outcome.
+     - medium
+     - A hit and entry number per conditional slot, both advanced, and the block's own entries
+       among the checkpoint's first candidates.
+     - loop unit case ``test_inner_exit_outer_continue``; ``loopnest``, ``loopnest_small`` (two
+       back edges in one packet)
+   * - L8
+     - A replay restarts fetch mid-block, the new block misses the BTB and the loop branch has no
+       slot or hit, so the mispredict's corrected outcome reaches no entry, which is then one
+       iteration short and mispredicts the exit.
+     - medium
+     - B's corrected outcome reaches the entry of the branch at the redirect's offset, matched by
+       address in the table, whether or not B recorded a hit.
+     - loop unit case ``test_no_hit_redirect``
+   * - L9
+     - Model blocks and design blocks differ after the model's own mispredict, so a model block
+       may have no allocation or commit cycle of its own, and two writers of the model would time
+       it differently.
+     - medium
+     - A model block takes the allocation cycle of the design entry that holds its first
+       instruction, and its updates become visible the fixed latency after the commit of the entry
+       that holds its last instruction.
+     - every row with ``+mpki_check``; ``ref_model`` (timed block ends); the model's timing rule
+       in the specification
+   * - L10
+     - The testbench injects replays, traps and interrupts that start design blocks mid-packet, which
+       miss the BTB and TAGE indexed by block start. A model that forms blocks only from its own
+       predictions never restarts there, which is unfair to the design by about 0.5 MPKI at one
+       replay per 1,000 instructions.
+     - medium
+     - The model also starts a block at every replay, trap and interrupt return that the testbench
+       injects.
+     - MPKI rows; a probe with ``+replay_rate=2 +trap_rate=1`` on ``sort``, ``sort_small``,
+       ``recurse`` and ``treewalk_small`` (known issues)
+   * - L11
+     - The large build's layout missed setup by 15.4 ps on a path from a BTB bank's row select,
+       through the tag compare and hit, into the loop predictor's binding, all in S1.
+     - high
+     - S1 forms use, direction and entry per halfword from the PC alone, and S2 selects them by its
+       registered slot offsets. No BTB SRAM output reaches a loop flop in the cycle it is read.
+     - ``make synth`` (static timing from the BTB macros to the loop flops) and ``make pnr`` of the
+       large build
+   * - L12
+     - On ``databranch`` a redirect from a body branch squashed the last advancing block of the
+       period-four branch's entry and took it out of sync until its marker committed (110
+       mispredicts of that branch against the model's 11, ``LOOP_LOST`` 882).
+     - high
+     - The checkpoint of two recently advanced entries, restored at every redirect.
+     - loop unit case ``test_body_mispredicts``; ``databranch``, ``databranch_small``,
+       ``loopcount``, ``loopskip`` with raised ``+loop_exit_min_pct`` and ``+loop_right_min_pct``
+   * - L13
+     - The model formed its blocks from the committed stream, never started one at a redirect
+       target, and trained its tables during the reset sweep, when the specification drops every
+       update, so it departed from the specification in the design's disfavour.
+     - high
+     - The model forms blocks from its own predictions and the committed stream, starts one at
+       every injected event, drops the updates of the sweep and predicts fall-through meanwhile;
+       the gshare gets the same rules.
+     - every row with ``+mpki_check``; ``ref_model`` (sweep and block-end checks)
+
 Faults found during closure
 ---------------------------
 
