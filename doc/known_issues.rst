@@ -10,8 +10,8 @@ first release is missing, and no data corruption or hang is known.
 Targets
 -------
 
-The figures are those of the README's tables, measured by ``make test`` unless named. Each of the
-targets below has had two rounds of work, and the figures are the best measured.
+The figures are those of the README's tables, measured on this RTL by ``make test`` unless named.
+Each of the targets below has had two rounds of work or more.
 
 - Delivery of at least 90 % of the decode width is met on every delivery row in both builds (lowest
   ``loop_crc`` at 96.5 % and ``loop_matmul_small`` at 96.8 %) except ``uop_quiet`` in the large
@@ -70,36 +70,23 @@ targets below has had two rounds of work, and the figures are the best measured.
   base, updated at once, still mispredicts 44 times against a limit of 40.6 in the small build
   (44.8 large). The alternatives studied in the reference model are listed in the specification's
   direction-predictor section.
-- Setup at the slow corner in the large build's layout (``make pnr``) was missed by 15.4 ps on the
-  RTL before the loop predictor's binding moved to S2, after three layouts in this round (best
-  figure; the small build passed with +260.0 ps). The worst path ran from the row select of a BTB
-  SRAM bank, through the way's tag compare and the hit, into the loop predictor's binding and its
-  active-entry index, so S1's SRAM read and the loop predictor's S1 work shared one cycle. The loop
-  predictor now matches the packet by the S1 PC alone and binds in S2 from registered halfword
-  results and S2's slot offsets. In ``make synth`` of this RTL the static timer finds no path from a
-  BTB macro to a loop predictor flop, the worst path into the loop predictor starts at S2's
-  prediction register (+262.7 ps), and the worst paths of both builds lie elsewhere. No layout has
-  been made of this RTL, so the figure above stays open until one is. After S2's registers moved
-  into a unit of their own, the synthesis estimate of the large build fell to +4 ps (+10 ps small,
-  before that move), and its latest path runs from the FTQ's retire pointer through the commit
-  training to the loop predictor's list of recent entries, which drops an entry freed in the same
-  cycle. Skipping a freed recent entry where the checkpoint picks its candidates, instead of
-  clearing it, would take the training off that path. This has not been done. That layout had 0 unrouted nets, 0 router DRC
-  markers, hold slack of +52.0 ps at WC and +45.4 ps at BC, and its routed netlist is proved equal to the
-  RTL. The first layout of this
-  round, on the RTL as the round began, missed by 67.2 ps from ``redirect_valid_i`` to the
-  pre-decode redirect register, through the F2 register's adoption of S2's result. The F2 register
-  now adopts S2's result by S2's own flops, the keep bits are built from S2's flops and the two
-  redirects that outrank an override, the micro-op queue's head row loads without the kill and its
-  occupancy comes from the cut lane, so that path and the micro-op cache fill record left the list.
-  A second layout on an RTL between the two missed by 389.0 ps on the same loop path, whose
-  placement left it at -1,865 ps before repair, and the repair then took fewer steps on every other
-  path. The flow now has the repair go on closing every path within reach (``tools/pnr.mk``). The
-  port delays count from the clock at the first valid flop of the micro-op queue's head row, which
-  arrived within 2 ps of the median of our flops' arrivals at both corners in the first layout. The
-  tree reaches the SRAM macros up to 350 ps before the flops, so an input path into an SRAM address
-  loses that much against a path into a flop, which is the real skew between our neighbours' flops
-  and our macros.
+- Setup at the slow corner in the large build's layout (``make pnr``) is missed by 180.2 ps on this
+  RTL (WC; BC +499.6 ps, hold +49.8 and +53.5 ps, 0 unrouted nets, 0 router DRC markers). The small
+  build passes (setup +159.5 and +564.6 ps, hold +65.3 and +48.4 ps). The worst path runs from the
+  FTQ's retire pointer through the loop predictor's commit training (the freeing of an entry by an
+  exit) into its list of recently advanced entries (``u_bpu.u_loop.recent_q``), which drops an entry
+  freed in the same cycle. ``make synth`` gave the same path as the latest of the synthesis
+  estimate (+3 ps). Leaving freed entries out where the checkpoint picks its candidates, instead
+  of clearing them in the list, would take the training off that path. This has not been done, and
+  it is the only layout of this RTL. The path of the previous RTL, from a BTB bank's row select
+  through the tag compare into the loop predictor's binding (-15.4 ps, the best figure of three
+  layouts), is gone: the loop predictor now matches the packet by the S1 PC alone and binds in S2
+  from registered halfword results, and the static timer of ``make synth`` finds no path from a
+  BTB macro to a loop predictor flop. The port delays count from the clock at the first valid flop
+  of the micro-op queue's head row, which arrived within 2 ps of the median of our flops' arrivals
+  at both corners in an earlier layout. The tree reaches the SRAM macros up to 350 ps before the
+  flops, so an input path into an SRAM address loses that much against a path into a flop, which
+  is the real skew between our neighbours' flops and our macros.
 - ``.ci/run`` took 52 minutes in a clean clone of this RTL, on a machine that ran both layouts, a
   synthesis and the gate-level test at the same time, against the half hour that CI aims at. The
   proofs now run beside the tests. The mutants took 848 s of it. The rows run once, instrumented
@@ -113,17 +100,19 @@ targets below has had two rounds of work, and the figures are the best measured.
   in the small build; the design uses 1,537 bits plus 49 for S2's return-stack action. The build's
   total stays under its 24 Kbit limit.
 
-- The loop predictor and the statistical corrector add 2,915 flops to the large build (loop
-  predictor 2,177, corrector 374, the six counters of the register block 290, BPU and FTQ
-  registers 74) against a cap of 3,072, and 1,768 to the small build (loop predictor 1,055,
-  corrector 350, register block 290, BPU and FTQ 79, the rest 6 fewer) against 2,048. These come
-  from ``make synth`` of the RTL with the two added against the RTL of release 1.0, before this
-  round's FTQ and false-hit changes, so the large build has 157 bits to spare. The S2 binding and
-  the checkpoint of two entries took 34 flops off the large build's figure and left the small
-  build's unchanged: the halfword results registered for S2 (144 and 64 bits) replace the loop
-  metadata in S2's register and the ``since`` counts of the entries, and the FTQ's parked metadata
-  grew by 30 bits. The corrector's update queues hold two entries, not four, to stay inside the
-  cap.
+- The loop predictor and the statistical corrector add 2,919 flops to the large build (loop
+  predictor 2,177, corrector 378, the six counters of the register block 290, BPU and FTQ
+  registers 74) against the cap of 3,072 and the allowance of 2,949 + 256 = 3,205 that the
+  checkpoint of two entries was given, and 1,772 to the small build (loop predictor 1,055,
+  corrector 354, register block 290, BPU and FTQ 79, the rest 6 fewer) against 2,048 and
+  1,768 + 160 = 1,928. The loop and corrector figures are the unit split of ``make synth`` of this
+  RTL, and the other terms the differences measured against the RTL of release 1.0 before this
+  round. The S2 binding and the checkpoint of two entries took 34 flops off the large build's
+  figure and left the small build's unchanged: the halfword results registered for S2 (144 and 64
+  bits) replace the loop metadata in S2's register and the ``since`` counts of the entries, and
+  the FTQ's parked metadata grew by 30 bits. The corrector's four more flops are the age order of
+  its two update queues. The corrector's update queues hold two entries, not four, to stay inside
+  the cap.
 
 Weaknesses
 ----------
@@ -132,11 +121,36 @@ Weaknesses
   not advanced. An in-sync entry with no advance in flight takes its committed count again, which
   repairs that, but an entry with advances in flight keeps the wrong count until then (14 of about
   3,800 loop predictions in one ``recurse`` run before the repair was added).
-- The loop unit testbench still drives the loop predictor's port list from before the S2 binding
-  and the checkpoint of two entries, so its rows do not build until its model follows the
-  specification's loop section. Until then the loop predictor is tested by the BPU unit rows and
-  the top-level loop rows alone. The resync saturates its count at 1023, which the specification
-  now states.
+- The loop unit rows ``loop_large`` and ``loop_small`` fail and carry ``known_issue``. Their
+  directed cases pass, among them the body branch that mispredicts every third pass, the restores
+  of review L6, the two-loop block of L7 and the redirect without a hit of L8, but the random case
+  reports 1,091 mismatches in the small build, and the large build's run stops at the design's own
+  assertion ``a_checkpoint_distinct`` (time 228,305) after ten printed mismatches. The mismatches
+  seen are of the checkpoint records and the reported direction of an entry that does not predict.
+  A triage against the specification found these kinds:
+
+  - The assertion fires in the bench's idle cycles, whose random S2 prediction can put both slots
+    at one offset. It and ``a_slots_distinct`` hold only when a block advances.
+  - An out-of-sync entry that a block older than its marker leaves alone was still counted as
+    advanced and entered the recent list, against the specification.
+  - The specification was silent on an own entry freed by a commit since the block's lookup
+    (the design leaves it out of the checkpoint, the model keeps it), on whether the recent list
+    keeps a record saved out of sync after a restore (the design drops it), and on the order of
+    the cycle's training and the recent list's pick.
+  - The S1 direction of an entry freed in the same cycle (moot, since the entry is freed).
+
+  The first two are faults of the design. A trial in a scratch copy, with both fixed, the model
+  taking the design's reading of the first two open points and the design taking the model's order
+  of training and pick, gave 0 and 2 mismatches (both of the last kind). The fixes came after the
+  layout of this RTL and are not in it.
+- A restore puts back every valid entry that an in-sync record names, also one that was freed and
+  allocated to another branch since the block's lookup. The new entry then counts in sync from the
+  old branch's count until its next exit or marker. It is not confident then, so by reasoning this
+  costs no prediction, but no test probes it. A check would take a flop per entry.
+- The checkpoint takes its two records from the block's own entries and the two most recently
+  advanced ones, the confident candidates first. The plan puts the block's own entries first. With
+  that order a data-dependent body branch's own entry took the place of the period-four branch's
+  entry in ``databranch``, so the specification puts confidence first and says why.
 - The indirect predictor hashes only the conditional-branch history, so a dispatch loop whose
   history stays constant (``interp``) cannot be told apart: its indirect jumps mispredict at
   38 per 1,000 instructions in the design and in the reference model.
@@ -171,24 +185,17 @@ Weaknesses
   jumps whose target changed mispredict, not every one, because the BTB learns a target only at
   commit and some returns still find the target they need.
 - The update queue keeps every entry in its slot and orders the slots by an age matrix (design
-  review R40). With it, ``sq_tage`` synthesized alone at 2,500 ps (the command and constraints of
-  ``make synth`` with ``sq_tage`` as top) went from 11,562.4 µm² in 26,976 cells (1,417 flops) to
-  10,371.9 µm² in 16,795 cells (1,453 flops). The synthesis estimate's setup slack went from 153
-  to 334 ps, and the static timing of the netlist with ideal clock and wires from 369.8 to
-  621.7 ps, with a worst path that no longer ends in the queue. In the large build ``make synth``
-  gives 40,970.6 µm² of standard cells in place of 43,865.7 µm² (``u_bpu.u_tage`` 1,972.6 in
-  place of 4,002.6 µm²), with 33,608 flop bits in place of 33,537. The estimated slack stays at
-  5 ps, and the static timing gives 154.8 ps in place of 162.6 ps on a path from the register
-  port to the counters, outside the predictors. The small build was not synthesized again. The queue's wait bound
-  (``a_updq_wait_bound``) is proved with three entries, not four, because at four PDR did not
-  decide it within the ten minutes that ``run.sh`` gives a proof. At three it takes one to three
-  minutes. The queue's other proofs run at four entries. At four the bound is checked only in
-  simulation, by its concurrent form in the benches of ``make formal`` and by the looser latency
-  check of the queue's unit tests.
-- The synthesis estimate of setup slack is +5 ps in the large build and +36 ps in the small one
-  (``make synth``), against +162.6 and +94.9 ps in the static timing of the same netlists. The
-  estimate's worst path in both builds is the BTB-to-loop-predictor path that misses in the large
-  build's layout.
+  review R40), which took ``sq_tage`` synthesized alone at 2,500 ps from 11,562.4 to 10,371.9 µm².
+  Its wait bound (``a_updq_wait_bound``) is proved with three entries, not four, because at four
+  PDR did not decide it within the ten minutes that ``dv/formal/run.sh`` gives a proof. At three it
+  takes one to three minutes, and the queue's other proofs run at four entries. At four the bound is
+  checked only in simulation, by its concurrent form in the benches of ``make formal`` and by the
+  looser latency check of the queue's unit tests.
+- The synthesis estimate of setup slack is +3 ps in the large build and +14 ps in the small one
+  (``make synth``), against +144.9 and +102.2 ps in the static timing of the same netlists. The
+  estimate's worst path in the large build is the path from the FTQ's retire pointer into the loop
+  predictor's recent list that misses in the large build's layout, and in the small build it runs
+  from the redirect port into S2's mismatch register.
 - Timing before layout comes from the synthesis estimate and from the static timing of the
   synthesized netlist with an ideal clock and ideal wires (``make synth``). That netlist has pins
   over the 320 ps slew limit on nets to SRAM macro pins and on the reset, which layout repairs.
@@ -209,3 +216,9 @@ Weaknesses
   never counts them.
 - ``verilator -Wall`` is not clean on the testbench sources (unused class members, blocking
   assignments in models, width expansion). Lint runs clean on the shipped RTL of both builds.
+- ``sq_bpu.sv`` still holds about 790 lines of code before its assertions, past the house limit
+  of about 600, although S2's registers, its override and the redirect arbiter moved into
+  ``sq_bpu_s2.sv``. The loop predictor's S2 wiring grew it by about as much. S1's final direction
+  and target selection would be the next part to move out.
+- The unit split of ``make synth`` keeps the units of its table as modules, so ``u_bpu`` includes
+  its S2 unit and each predictor table includes its banked array and update queue.
