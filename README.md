@@ -33,11 +33,13 @@ cycle (four in the small build) to the back end.
 
 - Micro-BTB of 32 entries predicting one block per cycle with no bubble, backed by a 4K-entry,
   4-way main BTB, a bimodal base and a six-table TAGE (histories of 8 to 640 bits, four tables up to
-  128 bits in the small build), all in single-port SRAM banked by four, with commit-order update
-  queues that issue to every bank that prediction does not read.
+  128 bits in the small build), all in single-port SRAM banked by four and built on one banked
+  array unit, with commit-order update queues ordered by age that issue to every bank that
+  prediction does not read.
 - A loop predictor of 32 entries (16 small) in flops, tagged by each branch's own address, whose
-  speculative trip counts advance in S2, are put back from per-block checkpoints at a redirect and
-  resync at a marker block's commit, behind a usefulness counter; and a statistical corrector of
+  packet is matched in S1 by the PC alone and bound to BTB slots in S2, whose speculative trip
+  counts advance in S2, are put back at a redirect from per-block checkpoints of the two most
+  recently advanced entries and resync at a marker block's commit, behind a usefulness counter; and a statistical corrector of
   four banked SRAM tables of 6-bit counters that inverts TAGE's direction when their sum disagrees
   strongly, with every sum and threshold compare formed before TAGE's result selects among them.
 - Speculative global history in a circular buffer with folded index and tag histories per table,
@@ -57,7 +59,8 @@ cycle (four in the small build) to the back end.
   redirects for unpredicted jumps, false BTB hits, wrong targets, three-branch blocks and history
   or return-stack corrections.
 - RV64GC decode with RVC expansion and lui/addi and auipc/jalr fusion; a micro-op queue with a head
-  register on the port that holds each block until its S2 result.
+  register on the port that holds each block until its S2 result, and a body banked by lane and
+  reached through rotations by its tail and head pointers.
 - A register block with predictor, micro-op cache and prefetch enables and performance counters
   (`sw/sq_ifu_regs.h`).
 - Two builds: `sq_ifu_large` (32-byte fetch, 8 micro-ops) and `sq_ifu_small` (16-byte fetch, 4).
@@ -66,12 +69,13 @@ cycle (four in the small build) to the back end.
 
 Release 1.0 holds every unit of the requirements in the RTL of both builds. The first later
 addition of the requirements, a loop predictor and a statistical corrector beside TAGE, is in both
-builds too, and accuracy is now scored at the design's update timing (below). No data corruption or
-hang is known. `doc/known_issues.rst` lists what is still missed or open: conditional MPKI within
-5 % of the reference model on seven programs, 0.7 times the gshare on `threebr` and `bankloop`
-(which the reference model misses too), delivery on `uop_quiet`, and setup at the slow corner in
-the large build's layout, which missed by 15.4 ps on one path from the BTB into the loop predictor.
-The loop predictor now binds its entries in S2, and the layout has not been repeated since.
+builds too, and accuracy is scored at the design's update timing against a reference model that
+forms its blocks by the specification's rules (below). No data corruption or hang is known.
+`doc/known_issues.rst` lists what is still missed or open. The main items are setup at the slow
+corner in the large build's layout, missed by 180.2 ps on a path from the FTQ's retire pointer into
+the loop predictor's list of recent entries, the random case of the loop predictor's unit test,
+conditional MPKI within 5 % of the reference model on `databranch`, 0.7 times the gshare on
+`threebr` and `bankloop` (which the reference model misses too), and delivery on `uop_quiet`.
 
 ## Measured results
 
@@ -80,17 +84,17 @@ Figures come from the `MEASURE` lines of `make test`, from `make synth`, `make p
 
 | figure | large | small | limit | measured by |
 |---|---|---|---|---|
-| flops outside SRAM macros | 32.7 Kbit (33,503 bits) | 19.5 Kbit (19,969 bits) | 48 / 24 Kbit | `make synth` |
-| flops that the loop predictor and corrector add | 2,915 bits | 1,768 bits | 3,072 / 2,048 bits | `make synth` |
+| flops outside SRAM macros | 32.8 Kbit (33,573 bits) | 19.6 Kbit (20,026 bits) | 48 / 24 Kbit | `make synth` |
+| flops that the loop predictor and corrector add | 2,919 bits | 1,772 bits | 3,072 / 2,048 bits | `make synth` |
 | SRAM macros from synthesis: count, area | 502, 59,396.7 µm² | 290, 26,427.8 µm² | none | `make synth` |
-| standard-cell area from synthesis | 44,762.2 µm² | 23,103.1 µm² | none | `make synth` |
-| setup slack at 2.5 ns, slow corner (synthesis estimate) | +11 ps | +10 ps | 0 | `make synth` |
-| setup slack at 2.5 ns, slow corner (static timing of the synthesized netlist, ideal clock and wires) | +217.3 ps | +214.5 ps | 0 | `make synth` |
-| layout, whole build: worst setup slack WC / BC | -15.4 / +517.8 ps | +260.0 / +647.8 ps | 0 | `make pnr` |
-| layout: worst hold slack WC / BC | +52.0 / +45.4 ps | +31.6 / +46.5 ps | 0 | `make pnr` |
+| standard-cell area from synthesis | 35,179.0 µm² | 19,635.2 µm² | none | `make synth` |
+| setup slack at 2.5 ns, slow corner (synthesis estimate) | +3 ps | +14 ps | 0 | `make synth` |
+| setup slack at 2.5 ns, slow corner (static timing of the synthesized netlist, ideal clock and wires) | +144.9 ps | +102.2 ps | 0 | `make synth` |
+| layout, whole build: worst setup slack WC / BC | -180.2 / +499.6 ps | +159.5 / +564.6 ps | 0 | `make pnr` |
+| layout: worst hold slack WC / BC | +49.8 / +53.5 ps | +65.3 / +48.4 ps | 0 | `make pnr` |
 | layout: unrouted nets, router DRC violations | 0, 0 | 0, 0 | 0 | `make pnr` |
-| layout: design area, cells after routing | 116,284 µm², 436,557 | 54,344 µm², 210,149 | none | `make pnr` |
-| layout: macro footprint, standard-cell area after repair and clock tree | 63,899.0 µm², 51,279.6 µm² | 28,494.5 µm², 25,470.7 µm² | none | `make pnr` |
+| layout: design area, cells after routing | 105,610 µm², 336,738 | 51,589 µm², 185,829 | none | `make pnr` |
+| layout: macro footprint, standard-cell area after repair and clock tree | 63,899.0 µm², 40,637.1 µm² | 28,494.5 µm², 22,598.9 µm² | none | `make pnr` |
 | routed netlist equal to the RTL | proved | proved | proved | `make pnr` |
 | gate-level test from X, `uop_falsehit` rows | pass, 13,331 cycles | pass, 5,548 cycles | pass | `make gate` |
 | redirect penalty on a micro-op cache hit, `penalty` rows (min, median, max) | 4, 4, 4 | 4, 4, 4 | 4 | `make test` |
@@ -102,34 +106,27 @@ Figures come from the `MEASURE` lines of `make test`, from `make synth`, `make p
 | demand misses per 1,000 instructions, `bigloop`, prefetch on / off | 111.4 / 247.2 | 79.8 / 263.3 | none | `make test` |
 | bimodal update drops, `bankloop` rows | 0 of 42,009 | 0 of 49,506 | 0 | `make test` |
 
-The flop, area and timing figures of `make synth` come from this RTL before S2's registers and the
-redirect arbiter moved into a unit of their own (`u_bpu.u_s2`). With that unit, `make synth` of the
-large build gives the same 33,503 flops, 45,223.7 µm² of standard cells and an estimated slack of
-+4 ps, with +186.2 ps of static timing (see the known issues). The layout figures of
-`make pnr`, their equivalence proofs and the gate-level rows of `make gate` come from the RTL
-before the loop predictor's binding moved to S2 and its checkpoint grew to two entries. The line
-for the loop predictor and corrector compares the RTL with the two added against release 1.0's
-(see the known issues).
+The figures of `make synth`, `make pnr` and `make gate` all come from this RTL. The line for the
+loop predictor and corrector compares the RTL with the two added against release 1.0's (see the
+known issues).
 
 The flop, macro and area figures of synthesis come from the synthesis tool's own cell report of the
 full-size flat run, which is also the run whose flop count is checked against the limit and whose
 netlist is timed. `make synth` prints the SRAM macros by name with their count and area, and the
 standard-cell area in total. For the split per unit it runs synthesis a second time with the same
 options but with every unit kept as a module of its own, and takes each unit's cells from that
-run's cell report. A unit is an instance below the core (`u_bpu.u_bim` is the BIM inside `u_bpu`),
-and its row holds the unit's own cells without those of the units inside it. `u_ifu` is the core's
-own logic and `top` the few cells of the build's top module. `make synth` also prints the macros of
-each unit, which are those of its SRAM wrappers.
+run's cell report. A unit is an instance below the core (`u_bpu.u_bim` is the bimodal predictor
+inside `u_bpu`), and its row holds the unit's own cells and those of the modules inside it that are
+not units of the table (`u_bpu` holds its S2 unit, each predictor table its banked array and
+update queue). `u_ifu` is the core's own logic and `top` the few cells of the build's top module.
+`make synth` also prints the macros of each unit, which are those of its SRAM wrappers.
 
 Logic is not optimized across a kept border, so the per-unit run gives slightly different totals
 from the flat run. The unit table gives both totals, and the results table and the macro table give
-the flat run's. In the large build the units hold 1,032.4 µm² (2.4 %) less standard-cell area and
-16 more flops than the flat run, and in the small build 548.9 µm² (2.4 %) less and 29 more flops.
-Both runs have the same macros. The unit table comes from `make synth` of this RTL, whose flat run
-gave the flop, macro and area figures above again. The report fails when a line of either cell
-report cannot be parsed, a section is missing, a module's cell lines do not add up to its own count
-and area, the flat report's flops or area differ from the synthesis summary, a unit is missing from
-the per-unit run or the units do not add up to that run's total.
+the flat run's. The report fails when a line of either cell report cannot be parsed, a section is
+missing, a module's cell lines do not add up to its own count and area, the flat report's flops or
+area differ from the synthesis summary, a unit is missing from the per-unit run or the units do not
+add up to that run's total.
 
 After layout, `make pnr` prints the macro footprint of the LEF views and the standard-cell area,
 which then holds the buffers of timing repair and of the clock tree (the results table above).
@@ -146,32 +143,46 @@ which then holds the buffers of timing repair and of the clock tree (the results
 
 | unit | large: standard-cell area, flops | small: standard-cell area, flops |
 |---|---|---|
-| `u_bpu` | 677.4 µm², 1,016 | 623.6 µm², 827 |
-| `u_bpu.u_bim` | 1,014.7 µm², 707 | 681.3 µm², 436 |
-| `u_bpu.u_btb` | 1,284.6 µm², 436 | 860.1 µm², 393 |
-| `u_bpu.u_hist` | 2,821.7 µm², 1,232 | 597.8 µm², 392 |
-| `u_bpu.u_ind` | 916.4 µm², 594 | 844.2 µm², 579 |
-| `u_bpu.u_loop` | 3,173.8 µm², 2,218 | 1,453.1 µm², 1,065 |
-| `u_bpu.u_ras` | 1,130.5 µm², 1,515 | 582.2 µm², 761 |
-| `u_bpu.u_sc` | 907.1 µm², 374 | 897.9 µm², 350 |
-| `u_bpu.u_tage` | 4,080.8 µm², 1,417 | 2,553.7 µm², 943 |
-| `u_bpu.u_ubtb` | 1,970.7 µm², 2,565 | 814.7 µm², 996 |
-| `u_decode` | 607.0 µm², 379 | 261.5 µm², 188 |
-| `u_f2_reg` | 236.9 µm², 435 | 167.4 µm², 307 |
-| `u_fetch` | 295.7 µm², 322 | 241.7 µm², 322 |
-| `u_fetch.u_icache` | 1,637.1 µm², 1,419 | 1,009.5 µm², 898 |
-| `u_fetch.u_itlb` | 2,064.4 µm², 3,478 | 1,056.5 µm², 1,781 |
-| `u_fetch.u_uopc` | 3,173.9 µm², 3,320 | 1,833.7 µm², 2,065 |
-| `u_ftq` | 5,554.1 µm², 7,016 | 3,675.2 µm², 4,567 |
-| `u_ifu` | 145.6 µm², 62 | 112.5 µm², 62 |
-| `u_pd_align` | 2.4 µm², 0 | 1.4 µm², 0 |
-| `u_pd_align.u_align` | 692.2 µm², 298 | 283.5 µm², 162 |
-| `u_pd_align.u_predecode` | 796.5 µm², 141 | 409.3 µm², 143 |
-| `u_regs` | 683.2 µm², 878 | 685.7 µm², 878 |
-| `u_uopq` | 8,963.1 µm², 3,731 | 2,621.6 µm², 1,883 |
-| `top` | 3.5 µm², 0 | 3.3 µm², 0 |
-| total of the per-unit run | 42,833.4 µm², 33,553 | 22,271.4 µm², 19,998 |
-| flat run (results table) | 43,865.7 µm², 33,537 | 22,820.3 µm², 19,969 |
+| `u_bpu` | 683.8 µm², 994 | 625.3 µm², 806 |
+| `u_bpu.u_bim` | 769.5 µm², 713 | 481.6 µm², 442 |
+| `u_bpu.u_btb` | 1,110.1 µm², 442 | 707.7 µm², 399 |
+| `u_bpu.u_hist` | 2,705.7 µm², 1,232 | 593.8 µm², 392 |
+| `u_bpu.u_ind` | 701.4 µm², 612 | 692.6 µm², 597 |
+| `u_bpu.u_loop` | 3,574.9 µm², 2,177 | 1,718.9 µm², 1,055 |
+| `u_bpu.u_ras` | 1,136.9 µm², 1,515 | 579.0 µm², 761 |
+| `u_bpu.u_sc` | 650.2 µm², 378 | 628.5 µm², 354 |
+| `u_bpu.u_tage` | 2,135.6 µm², 1,453 | 1,449.9 µm², 967 |
+| `u_bpu.u_ubtb` | 1,977.8 µm², 2,565 | 812.6 µm², 996 |
+| `u_decode` | 612.2 µm², 379 | 265.9 µm², 188 |
+| `u_f2_reg` | 233.7 µm², 435 | 169.0 µm², 307 |
+| `u_fetch` | 227.7 µm², 322 | 222.4 µm², 322 |
+| `u_fetch.u_icache` | 1,610.4 µm², 1,419 | 1,004.7 µm², 898 |
+| `u_fetch.u_itlb` | 2,055.7 µm², 3,478 | 1,056.4 µm², 1,781 |
+| `u_fetch.u_uopc` | 3,176.7 µm², 3,320 | 1,857.9 µm², 2,065 |
+| `u_ftq` | 5,780.1 µm², 7,045 | 3,819.5 µm², 4,593 |
+| `u_ifu` | 113.4 µm², 62 | 101.3 µm², 62 |
+| `u_pd_align` | 2.7 µm², 0 | 1.3 µm², 0 |
+| `u_pd_align.u_align` | 697.2 µm², 298 | 284.1 µm², 162 |
+| `u_pd_align.u_predecode` | 746.5 µm², 141 | 416.1 µm², 143 |
+| `u_regs` | 682.0 µm², 878 | 710.6 µm², 878 |
+| `u_uopq` | 3,718.0 µm², 3,731 | 1,717.0 µm², 1,883 |
+| `top` | 3.3 µm², 0 | 3.3 µm², 0 |
+| total of the per-unit run | 35,105.5 µm², 33,589 | 19,919.4 µm², 20,051 |
+| flat run (results table) | 35,179.0 µm², 33,573 | 19,635.2 µm², 20,026 |
+
+The micro-op queue's body is now banked by lane and written and read through rotations by its
+tail and head pointers, with no per-entry compaction. The update queues keep their entries in
+their slots, ordered by age, and build one next state. Per unit, before and after these changes
+(`make synth` of the RTL before them and of this RTL, both split by the per-unit run):
+
+| unit | large: before, after | small: before, after |
+|---|---|---|
+| `u_uopq` | 8,963.1, 3,718.0 µm² | 2,621.6, 1,717.0 µm² |
+| `u_bpu.u_tage` | 4,080.8, 2,135.6 µm² | 2,553.7, 1,449.9 µm² |
+| standard cells of the flat run | 43,865.7, 35,179.0 µm² | 22,820.3, 19,635.2 µm² |
+
+With the report that gave each cell of the flat netlist to the unit that reads most of its outputs,
+the micro-op queue had 11,193.1 µm² of the large build's 43,865.7 µm² before the change.
 
 Conditional mispredicts per 1,000 instructions (`make test`). The limits are at most 5 % above the
 reference model and at most 0.7 times the gshare of equal storage, both scored at the design's
