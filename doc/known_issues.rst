@@ -23,27 +23,24 @@ Each of the targets below has had two rounds of work or more.
   limit needs, so the loss comes from the program's closing blocks and not from a stall.
 - Conditional MPKI at most 5 % above the reference model, both scored at the design's update
   timing with the loop predictor and the corrector on, is met on every row that checks it except
-  ``databranch`` (1.059 times the reference), ``databranch_small`` (1.114), ``tage_toggle_small``
-  (1.194) and ``dispatch_nolpsc`` (1.111). These four name the model limit in ``+known_miss``. The
-  model forms its blocks from its own predictions, starts one at every injected replay, trap
-  return and restart, and has the reset sweep (specification, "Targets and how they are
-  measured"). Its earlier blocks, formed from the committed stream alone and without the sweep, had
-  ``recurse``, ``twosite``, ``threebr``, ``bytecode``, ``bankloop`` and ``loop_one`` miss the
-  limit too. Design and model compared branch by branch (``PLUSARGS=+mpki_by_pc=10`` on a row)
-  show these mechanisms:
+  ``threebr`` (1.156 times the reference, 74 mispredicts against 64), ``threebr_small`` (1.17, 63
+  against 54) and ``dispatch_nolpsc`` (1.111). These three name the model limit in
+  ``+known_miss``. The model forms its blocks from its own predictions, starts one at every
+  injected replay, trap return and restart, and has the reset sweep (specification, "Targets and how
+  they are measured"). With its earlier blocks, formed from the committed stream alone and without
+  the sweep, ``recurse``, ``twosite``, ``bytecode``, ``bankloop`` and ``loop_one`` missed the limit
+  too. The restore of the two most recently advanced loop entries brought ``databranch`` (0.988 and
+  1.032), its ``tage_toggle_small`` row (0.995) and every other loop row inside the limit, with
+  ``LOOP_LOST`` on ``databranch`` from 882 and 1,681 to 0.
 
-  - Loop entries out of sync (``databranch``, ``tage_toggle_small``). A body branch mispredicts
-    every few passes, and each redirect takes the entry of the period-four branch ``(i & 3) == 1``
-    (PC 0x800000ca) out of sync until its marker commits (``LOOP_LOST`` 882 large and 1,681 small).
-    The design mispredicts that branch 110 times against the model's 11 (200 against 10 small),
-    which is more than the whole excess of the large build (1,658 against 1,565) and 190 of the
-    small build's 240 (2,346 against 2,106). The rest of the small build's excess is spread over
-    the branches at 0x800000ba (876 against 849) and 0x800000de (630 against 612). With both
-    predictors off, ``databranch_nolpsc`` meets the limit at 1.006. ``tage_toggle_small`` runs the
-    same program in the small build with TAGE turned off at cycle 30,000, so an entry out of sync
-    leaves the branch to the bimodal base, and the more frequent redirects keep it out of sync
-    longer (``LOOP_DESYNC`` 8,801, ``LOOP_LOST`` 2,713). The design mispredicts the branch 698
-    times against the model's 10, more than its whole excess (4,109 against 3,441).
+  - ``threebr`` met the limit with the RTL before the loop predictor's S2 binding and two-entry
+    checkpoint (63 mispredicts against the corrected model's 64 in the large build) and misses it
+    with this RTL. With both predictors off (``threebr_nolpsc``) the design is unchanged at 77
+    mispredicts against the model's 80, so the eleven extra mispredicts come from the loop
+    predictor's or the corrector's new behaviour. Branch by branch (``+mpki_by_pc``), they are of
+    the branches at 0x80000086 (11 against 6), 0x8000008e (20 against 17), 0x80000096 (23 against
+    22) and 0x800000a4 (8 against 7), and all but one fall in the first 1,500 cycles, while the
+    tables train. The mechanism has not been traced further.
   - ``dispatch_nolpsc`` mispredicts 20 times against the model's 18, a limit of 18.9. Both extra
     mispredicts are of the branch at 0x800000ce, two passes apart late in the run (trace positions
     508,418 and 508,431). They were not traced further. The same program with both predictors on
