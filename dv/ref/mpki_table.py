@@ -9,8 +9,8 @@ from pathlib import Path
 
 PROGRAMS = ["sort", "interp", "recurse", "databranch", "twosite", "threebr", "bytecode",
             "treewalk", "deeprec", "dispatch", "bigloop", "bankloop", "loopcount", "looplong",
-            "loopskip", "scbias", "uop_falsehit", "loop_one"]
-RANDOM_DATA = {"databranch", "deeprec", "bigloop", "loopcount", "looplong", "loopskip", "scbias"}
+            "loopskip", "loopnest", "scbias", "uop_falsehit", "loop_one"]
+RANDOM_DATA = {"databranch", "deeprec", "bigloop", "loopcount", "looplong", "loopskip", "loopnest", "scbias"}
 NO_RATIO_ROWS = {"uop_falsehit", "loop_one"}
 
 MEASURE = re.compile(

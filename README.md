@@ -99,7 +99,7 @@ Figures come from the `MEASURE` lines of `make test`, from `make synth`, `make p
 | gate-level test from X, `uop_falsehit` rows | pass, 13,331 cycles | pass, 5,548 cycles | pass | `make gate` |
 | redirect penalty on a micro-op cache hit, `penalty` rows (min, median, max) | 4, 4, 4 | 4, 4, 4 | 4 | `make test` |
 | redirect penalty on an instruction-cache hit with an ITLB hit, `penalty` rows | 4, 4, 6 | 4, 4, 7 | 8 | `make test` |
-| top-level rows whose every back-end redirect meets both penalty limits | 86 of 86 | 71 of 71 | all | `make test` |
+| top-level rows whose every back-end redirect meets both penalty limits | 87 of 87 | 72 of 72 | all | `make test` |
 | delivery over 10,000 cycles: `loop_rvc`, `loop_full` | 100.0, 96.9 % | 100.0, 96.9 % | 90 % | `make test` |
 | delivery: `loop_saxpy`, `loop_crc`, `loop_matmul` (C, -O2) | 95.0, 96.1, 97.5 % | 97.5, 99.2, 97.1 % | 90 % | `make test` |
 | delivery: `uop_quiet` (blocks of 7.17 micro-ops on average) | 89.6 % | 97.7 % | 90 % | `make test` |
@@ -187,8 +187,10 @@ the micro-op queue had 11,193.1 µm² of the large build's 43,865.7 µm² before
 Conditional mispredicts per 1,000 instructions (`make test`). The limits are at most 5 % above the
 reference model and at most 0.7 times the gshare of equal storage, both scored at the design's
 update timing: the model and the gshare predict each block from tables that hold the updates of
-exactly the blocks committed at least 6 cycles before the block's allocation in the FTQ. The
-instant-update figure of the reference model is given for comparison only. Programs whose branches
+exactly the blocks committed at least 6 cycles before the block's allocation in the FTQ. Both
+form their blocks by the specification's block rule from their own predictions, start a block at
+every replay, trap and interrupt return that the testbench injects, and drop the updates of the
+reset sweep, as the specification's section on targets gives. The instant-update figure of the reference model is given for comparison only. Programs whose branches
 follow random data are checked against the model but do not carry the gshare ratio. The column
 "off" is the design with the loop predictor and the corrector switched off (the `_nolpsc` rows,
 large build). `make ref-mpki` prints the model's and the gshare's figures from the committed
@@ -197,31 +199,41 @@ predictor, the corrector or both turned off.
 
 | program | large: design, reference, gshare, instant reference | large: off | small: design, reference, gshare, instant reference | gshare ratio |
 |---|---|---|---|---|
-| `sort` | 33.38, 33.06, 50.17, 32.76 | 33.90 | 32.80, 32.91, 48.23, 32.80 | yes |
+| `sort` | 33.40, 33.11, 50.14, 32.76 | 33.90 | 32.80, 32.95, 48.23, 32.80 | yes |
 | `interp` | 0.036, 0.042, 0.149, 0.030 | 0.036 | 0.036, 0.036, 0.155, 0.030 | yes |
-| `recurse` | 1.80, 1.69, 3.06, 1.62 | 1.82 | 1.79, 1.76, 3.02, 1.75 | yes |
-| `databranch` | 25.56, 23.44, 58.58, 23.41 | 29.57 | 35.55, 30.45, 63.69, 30.68 | no (random data) |
-| `twosite` | 0.16, 0.12, 0.54, 0.07 | 0.16 | 0.12, 0.11, 0.47, 0.07 | yes |
-| `threebr` | 1.05, 0.90, 0.97, 0.70 | 1.28 | 0.97, 0.90, 0.97, 0.70 | yes |
-| `bytecode` | 0.244, 0.212, 4.030, 0.205 | 0.242 | 0.231, 0.221, 5.466, 0.208 | yes |
-| `treewalk` | 4.71, 4.73, 29.62, 4.58 | 4.88 | 5.10, 5.12, 38.67, 4.97 | yes |
-| `deeprec` | 40.21, 40.47, 50.05, 40.57 | 40.91 | 40.53, 40.39, 47.88, 40.54 | no (random data) |
-| `dispatch` | 0.032, 0.034, 2.415, 0.032 | 0.037 | 0.034, 0.035, 2.411, 0.034 | yes |
-| `bigloop` | 82.80, 82.35, 82.60, 82.71 | 83.11 | 82.75, 82.71, 82.89, 82.71 | no (random data) |
-| `bankloop` | 0.367, 0.277, 0.226, 0.277 | 0.367 | 0.226, 0.226, 0.226, 0.220 | yes |
-| `loopcount` | 45.64, 44.61, 63.24, 44.35 | 46.90 | 44.71, 44.36, 60.57, 44.28 | no (random data) |
-| `looplong` | 43.64, 43.12, 46.64, 43.36 | 44.24 | 43.61, 43.79, 46.45, 43.32 | no (random data) |
-| `loopskip` | 61.55, 60.57, 94.99, 62.02 | 67.30 | 60.78, 61.44, 86.27, 62.09 | no (random data) |
-| `scbias` | 42.27, 40.95, 56.21, 40.97 | 43.32 | 40.99, 41.03, 55.14, 40.98 | no (random data) |
-| `uop_falsehit` | 7.50, 8.44, 14.06, 3.52 |  | 3.52, 3.52, 9.14, 3.28 | no |
+| `recurse` | 1.80, 1.75, 3.11, 1.62 | 1.82 | 1.79, 1.79, 3.02, 1.75 | yes |
+| `databranch` | 25.56, 25.86, 58.58, 23.41 | 29.57 | 35.55, 34.44, 63.69, 30.68 | no (random data) |
+| `twosite` | 0.161, 0.161, 0.537, 0.075 | 0.161 | 0.118, 0.118, 0.473, 0.075 | yes |
+| `threebr` | 1.23, 1.07, 1.07, 0.700 | 1.28 | 1.05, 0.899, 0.966, 0.700 | yes |
+| `bytecode` | 0.244, 0.239, 4.04, 0.205 | 0.242 | 0.231, 0.235, 5.47, 0.208 | yes |
+| `treewalk` | 4.65, 4.70, 29.62, 4.58 | 4.88 | 5.10, 5.15, 38.67, 4.97 | yes |
+| `deeprec` | 40.11, 40.24, 50.04, 40.57 | 40.91 | 40.37, 40.51, 47.88, 40.54 | no (random data) |
+| `dispatch` | 0.032, 0.034, 2.42, 0.032 | 0.037 | 0.034, 0.035, 2.41, 0.034 | yes |
+| `bigloop` | 82.80, 82.38, 82.63, 82.71 | 83.11 | 82.75, 82.71, 82.92, 82.71 | no (random data) |
+| `bankloop` | 0.367, 0.367, 0.249, 0.277 | 0.367 | 0.226, 0.226, 0.220, 0.220 | yes |
+| `loopcount` | 45.64, 45.06, 63.26, 44.35 | 46.90 | 44.71, 44.35, 60.57, 44.28 | no (random data) |
+| `looplong` | 43.64, 43.31, 46.69, 43.36 | 44.24 | 43.44, 43.42, 46.43, 43.32 | no (random data) |
+| `loopskip` | 61.55, 61.48, 95.11, 62.02 | 67.30 | 61.44, 60.99, 86.29, 62.09 | no (random data) |
+| `loopnest` | 45.04, 44.65, 78.28, 44.60 |  | 44.70, 44.39, 73.16, 43.91 | no (random data) |
+| `scbias` | 42.28, 42.58, 56.21, 40.97 | 43.32 | 40.95, 41.15, 55.14, 40.98 | no (random data) |
+| `uop_falsehit` | 7.50, 9.14, 14.06, 3.52 |  | 3.52, 3.52, 9.14, 3.28 | no |
+| `loop_one` | 1.50, 1.69, 1.69, 0.250 |  | 0.624, 0.624, 1.69, 0.250 | no |
 
 The two new predictors gain most on the loop programs (`loopskip` 67.30 to 61.55, `loopcount`
 46.90 to 45.64) and on `databranch` (29.57 to 25.56), and add mispredicts on `bytecode` (0.242 to
-0.244) only. In the large build's `looplong` row the loop predictor is right 5,603 times and wrong
-once, and the corrector inverts 472 directions rightly and 448 wrongly, so its gain there is small.
-The figures of `databranch` and `loopcount` in both builds and of the large `looplong`, `loopskip`
-and `recurse` rows come from this RTL, and the rest of the table, the column "off" included, from
-the RTL before the loop predictor's S2 binding.
+0.244) and `threebr` (1.28 is the figure with both off, but the RTL before this round's loop
+predictor gave 1.05 with both on; see the known issues). The loop predictor's restore keeps its
+entries in sync across mispredicts of the loop body. Its counters, before the restore of the two
+most recently advanced entries (the RTL before this round) and with it (`make test`):
+
+| row | LOOP_RIGHT before, after | LOOP_LOST before, after | loop exits the design mispredicted of those the model got right, before, after |
+|---|---|---|---|
+| `databranch` | 3,179, 4,059 | 882, 0 | 97, 0 of 1,015 |
+| `databranch_small` | 2,380, 4,059 | 1,681, 0 | 184, 0 of 1,015 |
+| `loopcount` | 6,612, 6,690 | 28, 73 | 41, 29 of 210 |
+| `loopcount_small` | 6,889, 6,892 | 22, 10 | 4, 4 of 204 |
+| `loopskip` | 5,124, 5,141 | 25, 4 | 1, 2 of 215 |
+| `loopskip_small` | 5,133, 5,155 | 28, 7 | 3, 1 of 216 |
 
 Return and indirect-jump target mispredicts per 1,000 instructions, design and reference model
 with instant update (`make test`): `recurse` returns 1.19 and 0.63 large, 1.06 and 0.63 small;
