@@ -225,10 +225,10 @@ Review of the predictor plan
      - high
      - An aged update holds S0 for one cycle, in which no prediction read is made, so no
        prediction ever sees a partial read.
-     - ``loop_one``, ``loop_one_small`` (24 and 10 mispredicts against the reference model's 6,
-       checked by ``+mpki_check=model``, a known miss whose passes fall in the reset sweep; a
-       repeating mispredict would show a count near the loop's 4,000 passes); update-queue, TAGE
-       and indirect unit tests; ``update_meets_read`` counts the held cycles
+     - ``loop_one``, ``loop_one_small`` (24 and 10 mispredicts against the reference model's 27
+       and 10 with its reset sweep, checked by ``+mpki_check=model``; a repeating mispredict would
+       show a count near the loop's 4,000 passes); update-queue, TAGE and indirect unit tests;
+       ``update_meets_read`` counts the held cycles
    * - R16
      - Several iterations of a block that missed the BTB commit before the first write lands, and
        each picks a victim way, so one set holds the block twice.
