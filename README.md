@@ -260,9 +260,9 @@ make gate     # both builds synthesized, one top-level row each on the netlist, 
 make pnr      # layout of both builds at both corners, report check, equivalence with the RTL
 ```
 
-`.ci/run` runs the first six. `make synth`, `make gate` and `make pnr` run outside CI; the last
-took about 18 minutes for the small build on two threads and 44 for the large on four, each with
-its equivalence check, on a machine busy with other runs.
+`.ci/run` runs the first six. `make synth`, `make gate` and `make pnr` run outside CI. The layout
+of this RTL took 33 minutes for the small build on two threads and 41 for the large on four, and the
+equivalence checks 11 and 13 minutes, on a machine busy with other runs.
 
 `make test` closes with one line, `N passed, N failed, N known to fail`. Every top-level row checks
 the delivered stream against the ISA simulator's trace, the return stack and history against the
