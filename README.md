@@ -36,11 +36,11 @@ cycle (four in the small build) to the back end.
   128 bits in the small build), all in single-port SRAM banked by four and built on one banked
   array unit, with commit-order update queues ordered by age that issue to every bank that
   prediction does not read.
-- A loop predictor of 32 entries (16 small) in flops, tagged by each branch's own address, whose
-  packet is matched in S1 by the PC alone and bound to BTB slots in S2, whose speculative trip
-  counts advance in S2, are put back at a redirect from per-block checkpoints of the two most
-  recently advanced entries and resync at a marker block's commit, behind a usefulness counter; and a statistical corrector of
-  four banked SRAM tables of 6-bit counters that inverts TAGE's direction when their sum disagrees
+- A loop predictor of 32 entries (16 small) in flops, tagged by each branch's own address, matched
+  in S1 by the PC alone and bound to BTB slots in S2. Its speculative trip counts advance in S2,
+  are put back at a redirect from per-block checkpoints of the two most recently advanced entries
+  and resync at a marker block's commit, behind a usefulness counter. Beside it, a statistical
+  corrector of four banked SRAM tables of 6-bit counters that inverts TAGE's direction when their sum disagrees
   strongly, with every sum and threshold compare formed before TAGE's result selects among them.
 - Speculative global history in a circular buffer with folded index and tag histories per table,
   restored from per-block checkpoints of pointer and folds, never from full copies.
@@ -74,8 +74,8 @@ forms its blocks by the specification's rules (below). No data corruption or han
 `doc/known_issues.rst` lists what is still missed or open. The main items are setup at the slow
 corner in the large build's layout, missed by 180.2 ps on a path from the FTQ's retire pointer into
 the loop predictor's list of recent entries, the random case of the loop predictor's unit test,
-conditional MPKI within 5 % of the reference model on `databranch`, 0.7 times the gshare on
-`threebr` and `bankloop` (which the reference model misses too), and delivery on `uop_quiet`.
+conditional MPKI within 5 % of the reference model on `threebr`, 0.7 times the gshare on `threebr`
+and `bankloop` (which the reference model misses too), and delivery on `uop_quiet`.
 
 ## Measured results
 
