@@ -40,8 +40,9 @@ cycle (four in the small build) to the back end.
   in S1 by the PC alone and bound to BTB slots in S2. Its speculative trip counts advance in S2,
   are put back at a redirect from per-block checkpoints of the two most recently advanced entries
   and resync at a marker block's commit, behind a usefulness counter. Beside it, a statistical
-  corrector of four banked SRAM tables of 6-bit counters that inverts TAGE's direction when their sum disagrees
-  strongly, with every sum and threshold compare formed before TAGE's result selects among them.
+  corrector of four banked SRAM tables of 6-bit counters that inverts TAGE's direction when their
+  sum disagrees strongly, with every sum and threshold compare formed before TAGE's result selects
+  among them.
 - Speculative global history in a circular buffer with folded index and tag histories per table,
   restored from per-block checkpoints of pointer and folds, never from full copies.
 - A 32-entry return stack (16 small) updated in S0 and repaired from a top-pointer and top-entry
