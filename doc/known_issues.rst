@@ -84,15 +84,12 @@ Each of the targets below has had two rounds of work or more.
   at both corners in an earlier layout. The tree reaches the SRAM macros up to 350 ps before the
   flops, so an input path into an SRAM address loses that much against a path into a flop, which
   is the real skew between our neighbours' flops and our macros.
-- ``.ci/run`` took 52 minutes in a clean clone of this RTL, on a machine that ran both layouts, a
-  synthesis and the gate-level test at the same time, against the half hour that CI aims at. The
-  proofs now run beside the tests. The mutants took 848 s of it. The rows run once, instrumented
-  for coverage. The top-level baselines of the mutant run now share one testbench build, the
-  mutants start beside the coverage report, and lint runs beside elaboration. A whole ``.ci/run``
-  has not been timed since. On a machine whose load stood near 40 on 8 cores, the mutant run with
-  ``JOBS=3`` exceeded the 1,800 s limit of the top-level testbench build and, once, the 500 s limit
-  of a unit-test row, which holds the bench build too. A time-out is never a kill, so such a run
-  fails, and the mutants must run on a machine with cores to spare.
+- ``.ci/run`` took 50 minutes in a clean clone of this RTL with an empty HOME, against the half
+  hour that CI aims at, on a machine that ran another test run at the same time. The unit tests took
+  17 minutes of it, most of them in building the loop unit testbench, and the mutants 729 s beside
+  the coverage report. The mutant rows already ran side by side. Their top-level baselines now
+  share one testbench build, the mutants start beside the coverage report, and lint runs beside
+  elaboration.
 - The plan's flop line for history buffer, folds, return stack and checkpoint copies is 1.5 Kbit
   in the small build; the design uses 1,537 bits plus 49 for S2's return-stack action. The build's
   total stays under its 24 Kbit limit.

@@ -282,9 +282,10 @@ properties of four units at small sizes and runs each property as a concurrent a
 simulators; `dv/formal/README.rst` says what is proved, at which depth, and what is not.
 `make mutants` applies each deliberate one-line fault of `dv/mutants/table.tsv` to a copy of the
 tree and runs the test named for it, as many rows side by side as `JOBS` says (`nproc` by
-default), each with its own build folder. Its 34 rows are 30 drawn over the units of release 1.0 and
-four over the loop predictor and the corrector; 32 are caught, and the two waived rows only change
-a check or an elaboration-time configuration test, with the reasons in the table.
+default), each with its own build folder. Its 33 rows are 29 drawn over the units of release 1.0 (one
+left when its line went into the banked predictor array) and four over the loop predictor and the
+corrector; 31 are caught, and the two waived rows only change a check or an elaboration-time
+configuration test, with the reasons in the table.
 
 `make gate` synthesizes both builds and runs one top-level row on each netlist under the team
 simulator, in four states from unknown values, with the ASAP7 cell models and the SRAM macro
