@@ -84,7 +84,7 @@ Each of the targets below has had two rounds of work or more.
   at both corners in an earlier layout. The tree reaches the SRAM macros up to 350 ps before the
   flops, so an input path into an SRAM address loses that much against a path into a flop, which
   is the real skew between our neighbours' flops and our macros.
-- ``.ci/run`` took 50 minutes in a clean clone of this RTL with an empty HOME, against the half
+- ``.ci/run`` took 46 minutes in a clean clone of this RTL with an empty HOME, against the half
   hour that CI aims at, on a machine that ran another test run at the same time. The unit tests took
   17 minutes of it, most of them in building the loop unit testbench, and the mutants 729 s beside
   the coverage report. The mutant rows already ran side by side. Their top-level baselines now
