@@ -351,7 +351,10 @@ entry number and the entry's ``spec``, ``in_sync`` and ``exit_seen`` before the 
 candidates are, in this order, the leading slot's own entry, the other slot's own entry,
 ``recent[0]`` and ``recent[1]`` (a ``recent`` entry that is also an own entry appears once). The
 records take up to two candidates, the confident ones first and then the others, each group in the
-order above, so a block with one candidate or none keeps one record or none. For example, a block whose own entry belongs to a body branch
+order above, so a block with one candidate or none keeps one record or none. The candidates, their
+confidence and their saved state are those of the table and ``recent`` at the start of the block's
+S2 cycle, before that cycle's retirement acts, and an own entry that is no longer valid then (freed
+by a commit since the lookup) is no candidate. For example, a block whose own entry belongs to a body branch
 that is not confident keeps the loop's confident entry from ``recent`` and then its own entry.
 Confident entries go first because only they predict, and an entry that is not confident resyncs
 at its marker without cost.
@@ -371,10 +374,14 @@ adds one to ``spec``, an exit sets it to 0, and a ``spec`` that would pass 1023 
 in-sync entry then records the block in ``mark`` and sets ``mark_live``. An out-of-sync entry
 advances only for a block younger than its marker, and an exit also sets ``exit_seen``. A bound
 entry that does not lead advances too, although it predicts nothing for the block, as the inner
-branch of a two-branch packet does in ``recurse``. ``recent`` then takes the first two distinct
-entries of the advanced entries (leading slot first) and the old ``recent``, confident ones first
-in that order, then the others in that order. An entry that is freed or allocated leaves
-``recent``.
+branch of a two-branch packet does in ``recurse``. An entry is advanced when the block steps it,
+so an out-of-sync entry that a block older than its marker leaves alone is not. ``recent`` then
+takes the first two distinct entries of the advanced entries (leading slot first) and the old
+``recent``, confident ones first in that order, then the others in that order, with the confidence
+of the start of the cycle. An entry that the cycle's training frees or that the cycle allocates
+leaves ``recent`` after this pick, so the list can hold one entry or none until the next advance.
+We order it this way to keep the commit training off the path into the list: the design registers
+the cycle's freed and allocated entries and masks the list with them one cycle later.
 
 Recovery. A pre-decode or back-end redirect naming block ``B`` acts in the cycle in which the FTQ
 returns ``B``'s checkpoint (the cycle after the redirect). An override acts on nothing, because the
@@ -395,10 +402,11 @@ hit. Every other entry has no step.
   loop branch in a block that missed the BTB gets its corrected outcome.
 
 When the redirect names the block in S2, which did not advance, its loop metadata is formed again
-in the restore cycle from the registered halfword results and the table. ``recent`` then holds the
-restored records' entries, in record order. Comparing FTQ indices with
-their wrap bits, index ``x`` is younger than ``y`` when their wrap bits are equal and ``x > y``, or
-differ and ``x < y``.
+in the restore cycle from the registered halfword results and the table. After every restore,
+``recent`` holds the entries of the records saved in sync, in record order. A record saved out of
+sync leaves the list, because its entry is out of sync afterwards. Comparing FTQ indices with their
+wrap bits, index ``x`` is younger than ``y`` when their wrap bits are equal and ``x > y``, or differ
+and ``x < y``.
 
 The checkpoint of the recently advanced entries is what keeps a loop in sync while its body keeps
 mispredicting. In ``databranch`` the loop body holds four data-dependent branches and the
