@@ -33,6 +33,7 @@ sq_f2_reg.sv
 sq_pd_align.sv
 sq_decode_lane.sv
 sq_decode.sv
+sq_rotate.sv
 sq_uopq.sv
 sq_regs.sv
 sq_ifu.sv

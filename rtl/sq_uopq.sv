@@ -81,59 +81,6 @@ module sq_uopq
     return row_t'(next);
   endfunction
 
-  // Lane l to bank l + amount, then back, in log2 stages of two-way selects
-  function automatic bank_uop_t rotate_up(input bank_uop_t lanes, input bank_t amount);
-    bank_uop_t result;
-    bank_uop_t shifted;
-    result = lanes;
-    for (int stage = 0; stage < BankBits; stage++) begin
-      for (int bank = 0; bank < DecodeWidth; bank++) begin
-        shifted[bank] = result[(bank+DecodeWidth-(1<<stage))%DecodeWidth];
-      end
-      if (amount[stage]) result = shifted;
-    end
-    return result;
-  endfunction
-
-  function automatic bank_uop_t rotate_down(input bank_uop_t banks, input bank_t amount);
-    bank_uop_t result;
-    bank_uop_t shifted;
-    result = banks;
-    for (int stage = 0; stage < BankBits; stage++) begin
-      for (int lane = 0; lane < DecodeWidth; lane++) begin
-        shifted[lane] = result[(lane+(1<<stage))%DecodeWidth];
-      end
-      if (amount[stage]) result = shifted;
-    end
-    return result;
-  endfunction
-
-  function automatic bank_bits_t rotate_bits_up(input bank_bits_t lanes, input bank_t amount);
-    bank_bits_t result;
-    bank_bits_t shifted;
-    result = lanes;
-    for (int stage = 0; stage < BankBits; stage++) begin
-      for (int bank = 0; bank < DecodeWidth; bank++) begin
-        shifted[bank] = result[(bank+DecodeWidth-(1<<stage))%DecodeWidth];
-      end
-      if (amount[stage]) result = shifted;
-    end
-    return result;
-  endfunction
-
-  function automatic bank_bits_t rotate_bits_down(input bank_bits_t banks, input bank_t amount);
-    bank_bits_t result;
-    bank_bits_t shifted;
-    result = banks;
-    for (int stage = 0; stage < BankBits; stage++) begin
-      for (int lane = 0; lane < DecodeWidth; lane++) begin
-        shifted[lane] = result[(lane+(1<<stage))%DecodeWidth];
-      end
-      if (amount[stage]) result = shifted;
-    end
-    return result;
-  endfunction
-
   // State
   logic [DecodeWidth-1:0] head_valid_q;
   sq_uop_t [DecodeWidth-1:0] head_uop_q;
@@ -448,6 +395,8 @@ module sq_uopq
   localparam int unsigned InSpan = DecodeWidth + InWidth - 1;
 
   sum_t [HeldSets-1:0] held_offset;
+  bank_t [HeldSets-1:0] start_bank;
+  bank_bits_t [HeldSets-1:0] bank_alive;
   bank_bits_t [HeldSets-1:0] lane_in_body;
   bank_bits_t [HeldSets-1:0] window_alive;
   logic [HeldSets-1:0][InSpan-1:0] in_start;
@@ -456,21 +405,18 @@ module sq_uopq
   always_comb begin
     for (int set = 0; set < HeldSets; set++) begin
       logic [PtrBits-1:0] start;
-      bank_t start_bank;
-      bank_bits_t bank_alive;
       held_offset[set] = '0;
       for (int entry = 0; entry < HeldBlocks; entry++) begin
         if (set[entry]) held_offset[set] = held_offset[set] + held_count_q[entry];
       end
 
       start = wrap(WideBits'(body_read_q) + WideBits'(held_offset[set]));
-      start_bank = start[BankBits-1:0];
+      start_bank[set] = start[BankBits-1:0];
       for (int bank = 0; bank < DecodeWidth; bank++) begin
         row_t row;
-        row = row_step(start[PtrBits-1:BankBits], (RowBits + 1)'(bank_t'(bank) < start_bank));
-        bank_alive[bank] = !body_kill[row*DecodeWidth+bank];
+        row = row_step(start[PtrBits-1:BankBits], (RowBits + 1)'(bank_t'(bank) < start_bank[set]));
+        bank_alive[set][bank] = !body_kill[row*DecodeWidth+bank];
       end
-      window_alive[set] = rotate_bits_down(bank_alive, start_bank);
 
       for (int lane = 0; lane < DecodeWidth; lane++) begin
         lane_in_body[set][lane] = held_offset[set] + sum_t'(lane) < sum_t'(body_count_q);
@@ -480,7 +426,21 @@ module sq_uopq
             sum_t'(body_count_q) + sum_t'(shift);
       end
     end
+  end
 
+  for (genvar set = 0; set < HeldSets; set++) begin : g_window
+    sq_rotate #(
+        .elem_t(logic),
+        .Lanes (DecodeWidth),
+        .Down  (1'b1)
+    ) u_rotate (
+        .lanes_i (bank_alive[set]),
+        .amount_i(start_bank[set]),
+        .lanes_o (window_alive[set])
+    );
+  end
+
+  always_comb begin
     for (int lane = 0; lane < DecodeWidth; lane++) begin
       for (int set = 0; set < HeldSets; set++) begin
         lane_survives[lane][set] = 1'b0;
@@ -532,9 +492,29 @@ module sq_uopq
           if (write) lane_write[slice][bank] = in_valid_i[lane];
         end
       end
-      slice_uop[slice]   = rotate_up(lane_uop[slice], write_bank);
-      slice_write[slice] = rotate_bits_up(lane_write[slice], write_bank);
     end
+  end
+
+  for (genvar slice = 0; slice < RowSlices; slice++) begin : g_slice
+    sq_rotate #(
+        .elem_t(sq_uop_t),
+        .Lanes (DecodeWidth),
+        .Down  (1'b0)
+    ) u_rotate_uop (
+        .lanes_i (lane_uop[slice]),
+        .amount_i(write_bank),
+        .lanes_o (slice_uop[slice])
+    );
+
+    sq_rotate #(
+        .elem_t(logic),
+        .Lanes (DecodeWidth),
+        .Down  (1'b0)
+    ) u_rotate_write (
+        .lanes_i (lane_write[slice]),
+        .amount_i(write_bank),
+        .lanes_o (slice_write[slice])
+    );
   end
 
   // Head row refill: body entries first, then the input row past them. Each bank reads the row of
@@ -561,8 +541,17 @@ module sq_uopq
         bank_uop[bank] = slice_uop[0][bank];
       end
     end
-    refill_uop = rotate_down(bank_uop, read_bank);
   end
+
+  sq_rotate #(
+      .elem_t(sq_uop_t),
+      .Lanes (DecodeWidth),
+      .Down  (1'b1)
+  ) u_rotate_refill (
+      .lanes_i (bank_uop),
+      .amount_i(read_bank),
+      .lanes_o (refill_uop)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
