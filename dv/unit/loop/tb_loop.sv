@@ -214,8 +214,9 @@ module tb;
     youngest_ptr = in.youngest;
   endtask
 
-  // S2 metadata against the model's, other_dir aside (the BPU fills it); exit_seen only means
-  // something in a record saved out of sync, and the leading slot's fields only with a hit there
+  // S2 metadata against the model's, other_dir aside (the BPU fills it). An entry number needs a
+  // hit, the leading slot's fields a hit there and a record's fields its valid bit. The direction
+  // of a leading slot whose prediction was not there is left open by the specification.
   function automatic bit meta_differs(sq_loop_meta_t seen, sq_loop_meta_t expected);
     bit bad;
     bad = seen.hit !== expected.hit;
@@ -229,9 +230,9 @@ module tb;
       if (seen.cp[i].valid !== expected.cp[i].valid) bad = 1;
       if (!expected.cp[i].valid) continue;
       if (seen.cp[i].entry !== expected.cp[i].entry || seen.cp[i].spec !== expected.cp[i].spec ||
-          seen.cp[i].in_sync !== expected.cp[i].in_sync)
+          seen.cp[i].in_sync !== expected.cp[i].in_sync ||
+          seen.cp[i].exit_seen !== expected.cp[i].exit_seen)
         bad = 1;
-      if (!expected.cp[i].in_sync && seen.cp[i].exit_seen !== expected.cp[i].exit_seen) bad = 1;
     end
     return bad;
   endfunction
@@ -287,6 +288,7 @@ module tb;
     for (int h = int'(model.s1_start); h < int'(PacketHw); h++) begin
       if (lookup_use[h] !== model.s1_use(h) || lookup_conf[h] !== model.s1_view[h].confident)
         bad = 1;
+      // The direction of a halfword that does not predict is left open by the specification
       if (model.s1_view[h].predicts && lookup_dir[h] !== model.s1_view[h].dir) bad = 1;
     end
     if (bad) begin

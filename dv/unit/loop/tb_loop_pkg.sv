@@ -155,6 +155,12 @@ package tb_loop_pkg;
     int unsigned bound_offset[2];
     int lead_slot;
 
+    // The cycle's S2 advance as the start of the cycle decides it, leading slot first
+    int advance_count;
+    int advance_entry[2];
+    bit advance_continues[2];
+    int unsigned advance_spec[2];
+
     function new(bit small_build);
       sq_cfg_t cfg;
       cfg = small_build ? SqSmallCfg : SqLargeCfg;
@@ -173,6 +179,7 @@ package tb_loop_pkg;
       bound = '{-1, -1};
       bound_offset = '{0, 0};
       lead_slot = 0;
+      advance_count = 0;
       useful = UsefulReset;
       recent = '{-1, -1};
       view_valid = 1'b0;
@@ -225,42 +232,57 @@ package tb_loop_pkg;
       return (entry.spec != entry.trip) ? entry.dir : !entry.dir;
     endfunction
 
-    function void leave_recent(int e);
-      foreach (recent[i]) if (recent[i] == e) recent[i] = -1;
-    endfunction
-
-    // First two distinct entries of a candidate list, confident ones first, each group in order
-    function void pick_two(int candidates[$], output int picked[$]);
-      int distinct[$];
-      picked.delete();
+    // First two distinct entries of up to four candidates (-1 for none), confident ones first,
+    // each group in order, with the confidence that the table holds when called
+    function void pick_two(int candidates[4], output int picked[2], output int count);
+      int distinct[4];
+      int unique_count;
+      unique_count = 0;
       foreach (candidates[i]) begin
         bit seen;
         seen = candidates[i] < 0;
-        foreach (distinct[k]) if (distinct[k] == candidates[i]) seen = 1'b1;
-        if (!seen) distinct.push_back(candidates[i]);
+        for (int k = 0; k < unique_count; k++) if (distinct[k] == candidates[i]) seen = 1'b1;
+        if (!seen) begin
+          distinct[unique_count] = candidates[i];
+          unique_count++;
+        end
       end
-      foreach (distinct[i]) if (picked.size() < 2 && confident(distinct[i])) picked.push_back(distinct[i]);
-      foreach (distinct[i]) if (picked.size() < 2 && !confident(distinct[i])) picked.push_back(distinct[i]);
+      picked = '{-1, -1};
+      count = 0;
+      for (int i = 0; i < unique_count; i++)
+        if (count < 2 && confident(distinct[i])) begin
+          picked[count] = distinct[i];
+          count++;
+        end
+      for (int i = 0; i < unique_count; i++)
+        if (count < 2 && !confident(distinct[i])) begin
+          picked[count] = distinct[i];
+          count++;
+        end
     endfunction
 
-    // S1 halfword values of a packet, from the entries as given
-    function void form_view(entry_t table_view[MaxLoopEntries], sq_vaddr_t pc, bit enable,
-                            int useful_now);
+    // S1 halfword values of a packet from the table at the start of the cycle, with the cycle's
+    // planned S2 advance and nothing of its restore or retirement
+    function void form_view(sq_vaddr_t pc, bit enable);
       int unsigned tag;
       tag = tag_of(pc);
       s1_start = start_of(pc);
       s1_enable = enable;
-      s1_useful = useful_now >= 0;
+      s1_useful = useful >= 0;
       foreach (s1_view[h]) s1_view[h] = '{default: 0};
-      for (int h = int'(s1_start); h < int'(packet_hw); h++)
-        for (int e = 0; e < entries; e++) begin
-          if (!table_view[e].valid || table_view[e].tag != tag || table_view[e].offset != h) continue;
-          s1_view[h].hit = 1'b1;
-          s1_view[h].entry = e;
-          s1_view[h].confident = table_view[e].conf == ConfMax;
-          s1_view[h].predicts = s1_view[h].confident && table_view[e].in_sync;
-          s1_view[h].dir = predicted_dir(table_view[e]);
-        end
+      for (int e = 0; e < entries; e++) begin
+        int unsigned h;
+        int unsigned spec;
+        if (!state[e].valid || state[e].tag != tag || state[e].offset < s1_start) continue;
+        h = state[e].offset;
+        spec = state[e].spec;
+        for (int k = 0; k < advance_count; k++) if (advance_entry[k] == e) spec = advance_spec[k];
+        s1_view[h].hit = 1'b1;
+        s1_view[h].entry = e;
+        s1_view[h].confident = state[e].conf == ConfMax;
+        s1_view[h].predicts = s1_view[h].confident && state[e].in_sync;
+        s1_view[h].dir = (spec != state[e].trip) ? state[e].dir : !state[e].dir;
+      end
     endfunction
 
     // S1 outputs of the cycle's lookup
@@ -272,9 +294,9 @@ package tb_loop_pkg;
     // the checkpoint of the entries as they are before the block
     function lookup_out_t bind_s2(loop_in_t in, bit count);
       lookup_out_t out;
-      int own[2];
-      int candidates[$];
-      int picked[$];
+      int candidates[4];
+      int picked[2];
+      int picked_count;
       halfword_t value[2];
 
       out.use_slot = '0;
@@ -322,11 +344,12 @@ package tb_loop_pkg;
         end
       end
 
-      // Checkpoint records: own entries, leading slot first, then recent
-      // Up to two records, the confident candidates first and then the others
+      // Checkpoint records from the table and recent at the start of the cycle: own entries,
+      // leading slot first, then recent. An own entry freed since the lookup is no candidate.
       candidates = '{bound[lead_slot], bound[1-lead_slot], recent[0], recent[1]};
-      pick_two(candidates, picked);
-      foreach (picked[i]) begin
+      for (int i = 0; i < 2; i++) if (candidates[i] >= 0 && !state[candidates[i]].valid) candidates[i] = -1;
+      pick_two(candidates, picked, picked_count);
+      for (int i = 0; i < picked_count; i++) begin
         out.meta.cp[i].valid = 1'b1;
         out.meta.cp[i].entry = LoopEntryBits'(picked[i]);
         out.meta.cp[i].spec = LoopCountBits'(state[picked[i]].spec);
@@ -334,7 +357,7 @@ package tb_loop_pkg;
         out.meta.cp[i].exit_seen = state[picked[i]].exit_seen;
         if (count && picked[i] != bound[0] && picked[i] != bound[1]) events[EvRecordRecent]++;
       end
-      if (count && picked.size() == 2 && confident(picked[0]) && confident(picked[1]))
+      if (count && picked_count == 2 && confident(picked[0]) && confident(picked[1]))
         events[EvRecordTwoConfident]++;
       return out;
     endfunction
@@ -355,6 +378,39 @@ package tb_loop_pkg;
       endcase
     endfunction
 
+    // The entries that the S2 block steps, from the table at the start of the cycle: own entries
+    // valid then, at or before the final end, in sync or younger than their marker
+    function void plan_advance(loop_in_t in);
+      advance_count = 0;
+      if (!in.advance_valid) return;
+      for (int k = 0; k < 2; k++) begin
+        int s;
+        int e;
+        bit taken;
+        bit continues;
+        s = (k == 0) ? lead_slot : 1 - lead_slot;
+        e = bound[s];
+        if (e < 0 || bound_offset[s] > in.s2_pred.end_offset || !state[e].valid) continue;
+        taken = in.s2_pred.taken && in.s2_pred.end_offset == bound_offset[s];
+        continues = taken == state[e].dir;
+        if (state[e].in_sync) begin
+          events[EvAdvanceSync]++;
+        end else if (younger(in.s2_ptr, state[e].mark)) begin
+          events[EvAdvanceOutOfSync]++;
+          if (in.s2_ptr.phase != state[e].mark.phase) events[EvAdvanceAcrossWrap]++;
+        end else begin
+          events[EvAdvanceBeforeMarker]++;
+          continue;
+        end
+        if (s == 1) events[EvAdvanceSlot1]++;
+        advance_entry[advance_count] = e;
+        advance_continues[advance_count] = continues;
+        advance_spec[advance_count] = continues ? add_one(state[e].spec) : 0;
+        advance_count++;
+      end
+      if (advance_count == 2) events[EvAdvanceTwo]++;
+    endfunction
+
     function void restore(loop_in_t in, inout perf_out_t perf);
       sq_loop_meta_t meta;
       int step[MaxLoopEntries];
@@ -362,6 +418,7 @@ package tb_loop_pkg;
       bit forced_out[MaxLoopEntries];
       int by_address;
       int restored_count;
+      int kept;
 
       meta = in.restore_meta;
       foreach (step[e]) begin
@@ -434,16 +491,19 @@ package tb_loop_pkg;
         end
       end
 
-      // recent holds the records' entries
+      // recent holds the entries of the records saved in sync, in record order
       recent = '{-1, -1};
+      kept = 0;
       for (int i = 0; i < 2; i++)
-        if (meta.cp[i].valid && state[meta.cp[i].entry].valid) recent[i] = meta.cp[i].entry;
+        if (meta.cp[i].valid && meta.cp[i].in_sync) begin
+          recent[kept] = meta.cp[i].entry;
+          kept++;
+        end
     endfunction
 
     function void free(int e);
       state[e].valid = 1'b0;
       state[e].age = 0;
-      leave_recent(e);
     endfunction
 
     // One cycle: perf outputs of the cycle, then the state at the next edge. The S2 binding must
@@ -456,21 +516,29 @@ package tb_loop_pkg;
       bit [1:0] tage_taken;
       bit [1:0] held;
       bit [1:0] loop_for;
+      bit [MaxLoopEntries-1:0] leaving;
       int unsigned tag;
       int allocated;
-      int useful_before;
-      entry_t prior[MaxLoopEntries];
-      entry_t forwarded[MaxLoopEntries];
+      int picked[2];
+      int picked_count;
 
       perf.right = '0;
       perf.wrong = '0;
       perf.lost = '0;
       perf.desync = 0;
       trained = '0;
+      leaving = '0;
       allocated = -1;
-      prior = state;
-      forwarded = state;
-      useful_before = useful;
+
+      // The S2 advance, the S1 values and the recent pick, all from the start of the cycle
+      plan_advance(in);
+      if (in.lookup_valid) form_view(in.lookup_pc, in.enable);
+      if (in.advance_valid) begin
+        int candidates[4];
+        candidates = '{-1, -1, recent[0], recent[1]};
+        for (int k = 0; k < advance_count; k++) candidates[k] = advance_entry[k];
+        pick_two(candidates, picked, picked_count);
+      end
 
       if (in.restore_valid) restore(in, perf);
 
@@ -527,6 +595,7 @@ package tb_loop_pkg;
           if (outcome[j] == state[e].dir) begin
             if (state[e].committed == CountMax) begin
               free(e);
+              leaving[e] = 1'b1;
               events[EvFreeOverflow]++;
               continue;
             end
@@ -534,6 +603,7 @@ package tb_loop_pkg;
           end else begin
             if (state[e].committed == 0) begin
               free(e);
+              leaving[e] = 1'b1;
               events[EvFreeExit]++;
               continue;
             end
@@ -619,7 +689,7 @@ package tb_loop_pkg;
             state[victim].mark = in.youngest;
             state[victim].in_sync = in.youngest == in.retire_ptr;
             state[victim].mark_live = !state[victim].in_sync;
-            leave_recent(victim);
+            leaving[victim] = 1'b1;
             allocated = victim;
             events[EvAllocate]++;
             if (state[victim].in_sync) events[EvAllocateInSync]++;
@@ -628,59 +698,30 @@ package tb_loop_pkg;
         end
       end
 
-      // S2 advance of the block's own entries at or before its final end, leading slot first,
-      // and the S1 view of the same cycle with that advance forwarded
-      if (in.advance_valid) begin
-        int advanced[$];
-        int candidates[$];
-        int picked[$];
-        for (int k = 0; k < 2; k++) begin
-          int s;
-          int e;
-          bit taken;
-          bit continues;
-          s = (k == 0) ? lead_slot : 1 - lead_slot;
-          e = bound[s];
-          if (e < 0 || bound_offset[s] > in.s2_pred.end_offset) continue;
-
-          // An entry freed by this cycle's training neither advances nor enters recent
-          if (!state[e].valid) continue;
-          if (e == allocated) begin
-            events[EvAllocateOverAdvance]++;
-            continue;
-          end
-          taken = in.s2_pred.taken && in.s2_pred.end_offset == bound_offset[s];
-          continues = taken == state[e].dir;
-          if (state[e].in_sync) begin
-            state[e].spec = continues ? add_one(state[e].spec) : 0;
-            state[e].mark = in.s2_ptr;
-            state[e].mark_live = 1'b1;
-            events[EvAdvanceSync]++;
-          end else if (younger(in.s2_ptr, state[e].mark)) begin
-            state[e].spec = continues ? add_one(state[e].spec) : 0;
-            if (!continues) state[e].exit_seen = 1'b1;
-            events[EvAdvanceOutOfSync]++;
-            if (in.s2_ptr.phase != state[e].mark.phase) events[EvAdvanceAcrossWrap]++;
-          end else begin
-            events[EvAdvanceBeforeMarker]++;
-            continue;
-          end
-          if (prior[e].in_sync || younger(in.s2_ptr, prior[e].mark))
-            forwarded[e].spec = continues ? add_one(prior[e].spec) : 0;
-          if (s == 1) events[EvAdvanceSlot1]++;
-          advanced.push_back(e);
+      // The planned advance on the entries as the cycle's retirement left them: a resync comes
+      // first, and an allocation or a free of the same entry wins
+      for (int k = 0; k < advance_count; k++) begin
+        int e;
+        e = advance_entry[k];
+        if (e == allocated) begin
+          events[EvAllocateOverAdvance]++;
+          continue;
         end
-        if (advanced.size() == 2) events[EvAdvanceTwo]++;
-        candidates = advanced;
-        candidates.push_back(recent[0]);
-        candidates.push_back(recent[1]);
-        pick_two(candidates, picked);
-        recent = '{-1, -1};
-        foreach (picked[i]) recent[i] = picked[i];
+        if (!state[e].valid) continue;
+        if (state[e].in_sync) begin
+          state[e].spec = advance_continues[k] ? add_one(state[e].spec) : 0;
+          state[e].mark = in.s2_ptr;
+          state[e].mark_live = 1'b1;
+        end else begin
+          state[e].spec = advance_continues[k] ? add_one(state[e].spec) : 0;
+          if (!advance_continues[k]) state[e].exit_seen = 1'b1;
+        end
       end
 
-      // S1 values, registered for S2 when the block moves on
-      if (in.lookup_valid) form_view(forwarded, in.lookup_pc, in.enable, useful_before);
+      // The pick, or a restore's list, loses the entries that the cycle frees or allocates
+      if (in.advance_valid && !in.restore_valid) recent = picked;
+      foreach (recent[i]) if (recent[i] >= 0 && leaving[recent[i]]) recent[i] = -1;
+
       if (in.stage) begin
         view_valid = 1'b1;
         view = s1_view;
