@@ -187,6 +187,9 @@ module sq_loop
   // corrector
   pick_t [1:0] recent_q;
   pick_t [1:0] recent_d;
+  pick_t [1:0] recent;
+  logic [Entries-1:0] recent_mask_q;
+  logic [Entries-1:0] recent_mask_d;
   useful_t useful_q;
   useful_t useful_d;
 
@@ -197,6 +200,15 @@ module sq_loop
     for (int i = 0; i < Entries; i++) begin
       confident[i] = entry_q[i].conf == ConfMax;
       predicts[i]  = in_sync_q[i] && confident[i];
+    end
+  end
+
+  // The entries that the last cycle freed or allocated leave the list one cycle late, which keeps
+  // the commit training off the path into recent_q. Every reader takes this masked list.
+  always_comb begin
+    recent = recent_q;
+    for (int r = 0; r < 2; r++) begin
+      if (recent_mask_q[recent_q[r].index]) recent[r].valid = 1'b0;
     end
   end
 
@@ -264,8 +276,8 @@ module sq_loop
         index: own_index[!lead]
     };
     for (int r = 0; r < 2; r++) begin
-      cp_candidate[2+r] = recent_q[r];
-      if (bound[0][recent_q[r].index] || bound[1][recent_q[r].index]) begin
+      cp_candidate[2+r] = recent[r];
+      if (bound[0][recent[r].index] || bound[1][recent[r].index]) begin
         cp_candidate[2+r].valid = 1'b0;
       end
     end
@@ -494,7 +506,6 @@ module sq_loop
 
   // Next state, in the order restore, training, resync, allocation, advance
   logic [Entries-1:0] freed;
-  logic [Entries-1:0] advanced;
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
@@ -514,7 +525,6 @@ module sq_loop
       outcome = 1'b0;
       predicted = 1'b0;
       desync[i] = 1'b0;
-      advanced[i] = 1'b0;
 
       // Restore
       if (restore_valid_i && valid) begin
@@ -603,7 +613,6 @@ module sq_loop
 
       // Advance
       if (advance_step[i] != StepNone && valid && !(alloc_valid && index_t'(i) == alloc_index)) begin
-        advanced[i] = 1'b1;
         if (in_sync) begin
           entry.spec = count_step(entry.spec, advance_step[i]);
           entry.mark = advance_mark;
@@ -626,10 +635,20 @@ module sq_loop
   assign perf_desync_o = (LoopEntryBits + 1)'($countones(desync));
 
   // Recent entries: the restored records at a restore, else the advanced entries ahead of the old
-  // list, confident ones first. A freed or allocated entry leaves the list.
+  // list, confident ones first. An entry counts as advanced by the state at the start of the cycle.
+  // A resync in this cycle gives the same answer, because the S2 block is younger than the
+  // retiring marker. The entries freed or allocated now go through recent_mask_q.
+  logic [Entries-1:0] advanced;
   pick_t [3:0] recent_candidate;
   logic [3:0] recent_candidate_conf;
   pick_t [1:0] restored;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      advanced[i] = advance_step[i] != StepNone && valid_q[i] &&
+          (in_sync_q[i] || younger(advance_mark, entry_q[i].mark));
+    end
+  end
 
   always_comb begin
     recent_candidate[0] = '{valid: own_hit[lead] && advanced[own_index[lead]], index: own_index[lead]};
@@ -638,9 +657,9 @@ module sq_loop
         index: own_index[!lead]
     };
     for (int r = 0; r < 2; r++) begin
-      recent_candidate[2+r] = recent_q[r];
-      if ((recent_candidate[0].valid && recent_candidate[0].index == recent_q[r].index) ||
-          (recent_candidate[1].valid && recent_candidate[1].index == recent_q[r].index)) begin
+      recent_candidate[2+r] = recent[r];
+      if ((recent_candidate[0].valid && recent_candidate[0].index == recent[r].index) ||
+          (recent_candidate[1].valid && recent_candidate[1].index == recent[r].index)) begin
         recent_candidate[2+r].valid = 1'b0;
       end
     end
@@ -659,14 +678,14 @@ module sq_loop
   end
 
   always_comb begin
-    recent_d = recent_q;
+    recent_d = recent;
     if (restore_valid_i) recent_d = restored;
     else if (advanced != '0) recent_d = pick_two(recent_candidate, recent_candidate_conf);
-    for (int r = 0; r < 2; r++) begin
-      if (freed[recent_d[r].index] || (alloc_valid && alloc_index == recent_d[r].index)) begin
-        recent_d[r].valid = 1'b0;
-      end
-    end
+  end
+
+  always_comb begin
+    recent_mask_d = freed;
+    if (alloc_valid) recent_mask_d[alloc_index] = 1'b1;
   end
 
   // The rest of the update and of the prediction belongs to other predictors
@@ -692,6 +711,7 @@ module sq_loop
       mark_live_q <= '0;
       age_q <= '0;
       recent_q <= '0;
+      recent_mask_q <= '0;
       useful_q <= UsefulReset;
     end else begin
       valid_q <= valid_d;
@@ -699,6 +719,7 @@ module sq_loop
       mark_live_q <= mark_live_d;
       age_q <= age_d;
       recent_q <= recent_d;
+      recent_mask_q <= recent_mask_d;
       useful_q <= useful_d;
     end
   end
@@ -789,13 +810,13 @@ module sq_loop
   for (genvar r = 0; r < 2; r++) begin : g_recent_check
     a_recent_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        recent_q[r].valid |-> valid_q[recent_q[r].index])
+        recent[r].valid |-> valid_q[recent[r].index])
     else $error("sq_loop: recent entry %0d is free", r);
   end
 
   a_recent_distinct :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      recent_q[0].valid && recent_q[1].valid |-> recent_q[0].index != recent_q[1].index)
+      recent[0].valid && recent[1].valid |-> recent[0].index != recent[1].index)
   else $error("sq_loop: the recent list holds one entry twice");
 
   for (genvar h = 0; h < Halfwords; h++) begin : g_halfword_check
