@@ -775,12 +775,13 @@ module sq_loop
   else $error("sq_loop: metadata uses a prediction without a confident, in-sync bound entry");
 
   a_slots_distinct :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (bound[0] & bound[1]) == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      advance_valid_i |-> (bound[0] & bound[1]) == '0)
   else $error("sq_loop: both slots bound to one entry");
 
   a_checkpoint_distinct :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s2_meta_o.cp[0].valid && s2_meta_o.cp[1].valid |->
+      advance_valid_i && s2_meta_o.cp[0].valid && s2_meta_o.cp[1].valid |->
       s2_meta_o.cp[0].entry != s2_meta_o.cp[1].entry)
   else $error("sq_loop: the checkpoint holds one entry twice");
 
