@@ -392,9 +392,26 @@ module tb;
     clear_inputs();
   endtask
 
+  // Every cycle runs in the process below, which the cases ask for cycles. The simulator inlines
+  // a task at each of its calls, and the hundreds of calls of the directed cases made the build
+  // slow when each of them held a whole cycle.
+  typedef enum int {
+    CycleDirected,
+    CycleEngine,
+    CycleHandBlock
+  } cycle_mode_e;
+
+  cycle_mode_e cycle_mode;
+  int unsigned cycles_requested;
+
+  task automatic run_cycles(cycle_mode_e mode, int unsigned count);
+    cycle_mode = mode;
+    cycles_requested = cycles + count;
+    wait (cycles == cycles_requested);
+  endtask
+
   task automatic cycle();
-    s2_phase();
-    finish_cycle();
+    run_cycles(CycleDirected, 1);
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -422,6 +439,7 @@ module tb;
     clear_inputs();
     alloc_ptr = '0;
     enable_state = 1'b1;
+    arm_pending = 1'b0;
     hand_q.delete();
     pipe_full = 1'b0;
     drive_inputs();
@@ -490,7 +508,8 @@ module tb;
       in.s2_ptr = pipe_block.ptr;
       in.s2_pred = pred_of(pipe_block.slots, pipe_block.taken, pipe_block.end_offset);
     end
-    cycle();
+    s2_phase();
+    finish_cycle();
     if (s2_present) begin
       pipe_block.meta = seen_meta;
       hand_q.push_back(pipe_block);
@@ -501,14 +520,43 @@ module tb;
   endtask
 
   // A block through S1 and S2 on its own. An armed retirement goes in its S2 cycle, beside the
-  // advance. One call of pipe_cycle serves both cycles to keep the inlined code small.
+  // advance. The cycle process runs both cycles from the block's fields below, and takes the
+  // block's pointer and its single branch's slots when asked to.
+  sq_ftq_ptr_t hand_ptr;
+  bit hand_new_ptr;
+  sq_vaddr_t hand_pc;
+  bit hand_single;
+  int unsigned hand_offset;
+  sq_br_slot_t [1:0] hand_slots;
+  sq_br_slot_t [1:0] hand_branches;
+  bit hand_taken;
+  int unsigned hand_end;
+
   task automatic hand_block_full(sq_ftq_ptr_t ptr, sq_vaddr_t pc, sq_br_slot_t [1:0] slots,
                                  sq_br_slot_t [1:0] branches, bit taken, int unsigned end_offset);
+    hand_ptr = ptr;
+    hand_new_ptr = 1'b0;
+    hand_pc = pc;
+    hand_single = 1'b0;
+    hand_slots = slots;
+    hand_branches = branches;
+    hand_taken = taken;
+    hand_end = end_offset;
+    run_cycles(CycleHandBlock, 2);
+  endtask
+
+  task automatic hand_block_cycles();
     loop_in_t armed;
     hand_block_t next;
     hand_block_t none;
+    if (hand_new_ptr) hand_ptr = take_ptr();
+    if (hand_single) begin
+      hand_slots = one_branch(hand_offset);
+      hand_branches = hand_slots;
+      hand_end = hand_taken ? hand_offset : LastHw;
+    end
     armed = in;
-    next = make_hand(ptr, pc, slots, branches, taken, end_offset);
+    next = make_hand(hand_ptr, hand_pc, hand_slots, hand_branches, hand_taken, hand_end);
     none = '{default: 0};
     in.retire_valid = 1'b0;
     in.update = '0;
@@ -523,12 +571,23 @@ module tb;
   endtask
 
   task automatic hand_block_at(sq_ftq_ptr_t ptr, sq_vaddr_t pc, int unsigned offset, bit taken);
-    hand_block_full(ptr, pc, one_branch(offset), one_branch(offset), taken,
-                    taken ? offset : LastHw);
+    hand_ptr = ptr;
+    hand_new_ptr = 1'b0;
+    hand_pc = pc;
+    hand_single = 1'b1;
+    hand_offset = offset;
+    hand_taken = taken;
+    run_cycles(CycleHandBlock, 2);
   endtask
 
+  // A block of one branch with the next pointer
   task automatic hand_block(sq_vaddr_t pc, int unsigned offset, bit taken);
-    hand_block_at(take_ptr(), pc, offset, taken);
+    hand_new_ptr = 1'b1;
+    hand_pc = pc;
+    hand_single = 1'b1;
+    hand_offset = offset;
+    hand_taken = taken;
+    run_cycles(CycleHandBlock, 2);
   endtask
 
   // A block whose BTB entry misses the branch, which falls through
@@ -558,13 +617,24 @@ module tb;
     return u;
   endfunction
 
-  // Retirement of the oldest queued block in the next cycle; TAGE right unless asked otherwise
+  // Retirement of the oldest queued block in the next cycle; TAGE right unless asked otherwise.
+  // The cycle process takes the block off the queue when the cycle starts.
+  bit arm_pending;
+  bit [1:0] arm_tage_wrong;
+
   function automatic void arm_retire(bit [1:0] tage_wrong = 2'b00);
+    arm_pending = 1'b1;
+    arm_tage_wrong = tage_wrong;
+  endfunction
+
+  function automatic void take_armed();
     hand_block_t block;
+    if (!arm_pending) return;
+    arm_pending = 1'b0;
     block = hand_q.pop_front();
     in.retire_valid = 1'b1;
     in.retire_ptr = block.ptr;
-    in.update = make_update(block, tage_wrong);
+    in.update = make_update(block, arm_tage_wrong);
   endfunction
 
   task automatic retire_blocks(int unsigned count);
@@ -1420,6 +1490,14 @@ module tb;
   int unsigned knob_trip_change;
   int unsigned knob_enable_toggle;
 
+  // Engine state that spans the design's step
+  int engine_kind;
+  int engine_target;
+  int unsigned engine_partial;
+  bit engine_retiring;
+  bit engine_staging;
+  block_t engine_s1_block;
+
   int unsigned mispredicts;
   int unsigned redirects;
   int unsigned overrides;
@@ -1646,49 +1724,42 @@ module tb;
   // One cycle of the BPU and FTQ around the loop predictor. The block in S2 takes its final
   // prediction from the registered S1 results, and S1 holds its successor on that prediction,
   // unless an S2 override squashes it.
-  task automatic engine_cycle();
-    int kind;
+  function automatic void engine_prepare();
     int pending;
-    int target;
-    int unsigned partial;
-    bit retiring;
     bit s1_present;
-    bit staging;
-    block_t s1_block;
-    block_t named;
 
     // Redirects: 1 mispredict, 2 empty replay, 3 partial replay, 4 override of the S2 block
-    kind = 0;
+    engine_kind = 0;
     pending = -1;
     foreach (flight[i]) if (pending < 0 && flight[i].pending) pending = i;
-    target = -1;
-    partial = 0;
+    engine_target = -1;
+    engine_partial = 0;
     if (restore_pending) begin
-      kind = 0;
+      engine_kind = 0;
     end else if (pending >= 0 && cycles >= flight[pending].redirect_at) begin
-      kind = 1;
-      target = pending;
+      engine_kind = 1;
+      engine_target = pending;
     end else if (flight.size() > 0 && pending != 0 && $urandom_range(999) < knob_replay) begin
-      target = $urandom_range(((pending >= 0) ? pending : flight.size()) - 1);
-      if (flight[target].empty) begin
-        target = -1;
+      engine_target = $urandom_range(((pending >= 0) ? pending : flight.size()) - 1);
+      if (flight[engine_target].empty) begin
+        engine_target = -1;
       end else if ($urandom_range(1) == 0) begin
-        kind = 2;
+        engine_kind = 2;
       end else begin
-        partial = LastHw;
+        engine_partial = LastHw;
         for (int j = 1; j >= 0; j--)
-          if (flight[target].pd.cfi[j].valid) partial = flight[target].pd.cfi[j].offset;
-        if (partial > flight[target].true_end) partial = flight[target].true_end;
-        if (partial > flight[target].walk.start) begin
-          partial = flight[target].walk.start + 1 +
-              $urandom_range(partial - flight[target].walk.start - 1);
-          kind = 3;
+          if (flight[engine_target].pd.cfi[j].valid) engine_partial = flight[engine_target].pd.cfi[j].offset;
+        if (engine_partial > flight[engine_target].true_end) engine_partial = flight[engine_target].true_end;
+        if (engine_partial > flight[engine_target].walk.start) begin
+          engine_partial = flight[engine_target].walk.start + 1 +
+              $urandom_range(engine_partial - flight[engine_target].walk.start - 1);
+          engine_kind = 3;
         end else begin
-          kind = 2;
+          engine_kind = 2;
         end
       end
     end else if (s2_valid && $urandom_range(999) < knob_override) begin
-      kind = 4;
+      engine_kind = 4;
     end
 
     if (knob_enable_toggle > 0 && $urandom_range(99999) < knob_enable_toggle)
@@ -1700,13 +1771,13 @@ module tb;
       in.s2_valid = 1'b1;
       in.s2_ptr = s2_block.ptr;
       in.s2_pred = s2_block.pred;
-      in.advance_valid = !(kind >= 1 && kind <= 3);
+      in.advance_valid = !(engine_kind >= 1 && engine_kind <= 3);
     end
 
     // S1: the successor of the S2 block, or of the last block that left S2
     s1_present = 1'b0;
-    staging = 1'b0;
-    if (!restore_pending && s1_wait == 0 && !(kind >= 1 && kind <= 3) &&
+    engine_staging = 1'b0;
+    if (!restore_pending && s1_wait == 0 && !(engine_kind >= 1 && engine_kind <= 3) &&
         flight.size() + s2_valid < FtqEntries) begin
       walk_t walk;
       bit correct;
@@ -1716,16 +1787,16 @@ module tb;
         walk = successor(s2_block.walk, s2_block.pred.taken, s2_block.pred.end_offset);
         correct = s2_block.correct && !mispredicted(s2_block);
       end
-      s1_block = make_block(walk, correct);
+      engine_s1_block = make_block(walk, correct);
       s1_present = $urandom_range(99) >= knob_bubble;
     end
     if (s1_present) begin
-      s1_block.ptr = alloc_ptr;
+      engine_s1_block.ptr = alloc_ptr;
       in.lookup_valid = 1'b1;
-      in.lookup_pc = (kind == 4) ? {$urandom, $urandom} : s1_block.pc;
-      staging = kind != 4;
-      in.stage = staging;
-      if (staging) void'(take_ptr());
+      in.lookup_pc = (engine_kind == 4) ? {$urandom, $urandom} : engine_s1_block.pc;
+      engine_staging = engine_kind != 4;
+      in.stage = engine_staging;
+      if (engine_staging) void'(take_ptr());
     end
 
     if (restore_pending) begin
@@ -1739,25 +1810,28 @@ module tb;
       restore_pending = 1'b0;
     end
 
-    retiring = 1'b0;
+    engine_retiring = 1'b0;
     if (flight.size() > 0 && flight[0].correct && !flight[0].pending &&
-        cycles >= flight[0].advanced_at + knob_min_commit && !(kind >= 1 && kind <= 3 && target == 0) &&
+        cycles >= flight[0].advanced_at + knob_min_commit && !(engine_kind >= 1 && engine_kind <= 3 && engine_target == 0) &&
         $urandom_range(99) < knob_commit) begin
-      retiring = 1'b1;
+      engine_retiring = 1'b1;
       in.retire_valid = 1'b1;
       in.retire_ptr = flight[0].ptr;
       in.update = update_of(flight[0]);
     end
 
-    finish_cycle();
+  endfunction
 
-    if (retiring) begin
+  // The engine's half of the cycle after the design and the model have stepped
+  function automatic void engine_after();
+    block_t named;
+    if (engine_retiring) begin
       void'(flight.pop_front());
-      target--;
+      engine_target--;
     end
 
     // The S2 block leaves for the FTQ with its metadata
-    if (s2_valid && !(kind >= 1 && kind <= 3)) begin
+    if (s2_valid && !(engine_kind >= 1 && engine_kind <= 3)) begin
       s2_block.meta = seen_meta;
       s2_block.meta.other_dir = s2_block.tage[seen_meta.slot];
       s2_block.advanced_at = cycles;
@@ -1770,19 +1844,19 @@ module tb;
       if (s2_block.pending) mispredicts++;
       flight.push_back(s2_block);
     end
-    s2_valid = staging;
-    if (staging) s2_block = s1_block;
+    s2_valid = engine_staging;
+    if (engine_staging) s2_block = engine_s1_block;
     if (s1_wait > 0) s1_wait--;
 
-    if (kind >= 1 && kind <= 3) begin
-      while (flight.size() > target + 1) void'(flight.pop_back());
-      named = flight[target];
+    if (engine_kind >= 1 && engine_kind <= 3) begin
+      while (flight.size() > engine_target + 1) void'(flight.pop_back());
+      named = flight[engine_target];
       restore_saved.restore_ptr = named.ptr;
       restore_saved.restore_pc = named.pc;
       restore_saved.restore_meta = named.meta;
       restore_saved.restore_meta.other_dir = 1'b0;
       restore_saved.restore_empty = 1'b0;
-      unique case (kind)
+      unique case (engine_kind)
         1: begin
           named.pending = 1'b0;
           next_walk = successor(named.walk, named.true_taken, named.true_end);
@@ -1796,28 +1870,52 @@ module tb;
         end
         default: begin
           named.true_taken = 1'b0;
-          named.true_end = partial - 1;
+          named.true_end = engine_partial - 1;
           next_walk = named.walk;
-          next_walk.start = partial;
+          next_walk.start = engine_partial;
           next_walk.seq++;
           replays++;
         end
       endcase
       restore_saved.restore_end = sq_hw_t'(named.empty ? $urandom : named.true_end);
       restore_saved.restore_taken = named.empty ? 1'($urandom) : named.true_taken;
-      flight[target] = named;
+      flight[engine_target] = named;
       restore_pending = 1'b1;
       next_correct = 1'b1;
       alloc_ptr = ptr_next(named.ptr);
       s2_valid = 1'b0;
       s1_wait = 1;
-    end else if (kind == 4) begin
+    end else if (engine_kind == 4) begin
       // The overridden block's successor reaches S1 two cycles on
       overrides++;
       s2_valid = 1'b0;
       s1_wait = 1;
     end
+  endfunction
+
+  task automatic engine_cycle();
+    run_cycles(CycleEngine, 1);
   endtask
+
+  initial begin
+    cycles_requested = 0;
+    forever begin
+      wait (cycles_requested != cycles);
+      take_armed();
+      unique case (cycle_mode)
+        CycleEngine: begin
+          engine_prepare();
+          finish_cycle();
+          engine_after();
+        end
+        CycleHandBlock: hand_block_cycles();
+        default: begin
+          s2_phase();
+          finish_cycle();
+        end
+      endcase
+    end
+  end
 
   task automatic engine_quiet_knobs();
     knob_bubble = 0;
