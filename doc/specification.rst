@@ -407,10 +407,11 @@ hit. Every other entry has no step.
 
 When the redirect names the block in S2, which did not advance, its loop metadata is formed again
 in the restore cycle from the registered halfword results and the table. After every restore,
-``recent`` holds the entries of the records saved in sync, in record order. A record saved out of
-sync leaves the list, because its entry is out of sync afterwards. Comparing FTQ indices with their
-wrap bits, index ``x`` is younger than ``y`` when their wrap bits are equal and ``x > y``, or differ
-and ``x < y``.
+``recent`` holds the entries of the records saved in sync that are valid at the start of the
+restore cycle, in record order. A record saved out of sync leaves the list, because its entry is
+out of sync afterwards, and so does an entry freed since the block's S2, which the restore leaves
+alone. Comparing FTQ indices with their wrap bits, index ``x`` is younger than ``y`` when their
+wrap bits are equal and ``x > y``, or differ and ``x < y``.
 
 The checkpoint of the recently advanced entries is what keeps a loop in sync while its body keeps
 mispredicting. In ``databranch`` the loop body holds four data-dependent branches and the
