@@ -491,11 +491,12 @@ package tb_loop_pkg;
         end
       end
 
-      // recent holds the entries of the records saved in sync, in record order
+      // recent holds the entries of the records saved in sync that are valid at the start of the
+      // cycle, in record order
       recent = '{-1, -1};
       kept = 0;
       for (int i = 0; i < 2; i++)
-        if (meta.cp[i].valid && meta.cp[i].in_sync) begin
+        if (meta.cp[i].valid && meta.cp[i].in_sync && state[meta.cp[i].entry].valid) begin
           recent[kept] = meta.cp[i].entry;
           kept++;
         end
