@@ -463,8 +463,9 @@ branch's tag and offset, ``dir`` the opposite of the outcome (the outcome is tak
 sync, with ``spec`` 0 and the youngest block allocated in the FTQ as its marker, so that blocks
 predicted before the allocation never advance it. When that block is the one retiring, the entry
 starts in sync. An allocation wins over an advance of the same entry in that cycle, whose block is
-then older than the marker. When no entry has age 0, every entry's age falls by one instead. At
-most one entry is allocated per block, for its first such branch.
+then older than the marker. When no entry can be allocated, because none has age 0 or each one at
+age 0 was trained in the same cycle, every entry's age falls by one instead. At most one entry is
+allocated per block, for its first such branch.
 
 The loop enable bit of CTRL stops predictions only. A disabled loop predictor goes on advancing,
 recovering, training and allocating, so it predicts as soon as it is enabled again.
