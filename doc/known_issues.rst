@@ -42,9 +42,17 @@ Each of the targets below has had two rounds of work or more.
     22) and 0x800000a4 (8 against 7), and all but one fall in the first 1,500 cycles, while the
     tables train. The mechanism has not been traced further.
   - ``dispatch_nolpsc`` mispredicts 20 times against the model's 18, a limit of 18.9. Both extra
-    mispredicts are of the branch at 0x800000ce, two passes apart late in the run (trace positions
-    508,418 and 508,431). They were not traced further. The same program with both predictors on
-    meets the limit at 0.944.
+    mispredicts are of the loop branch at 0x800000ce (taken, taken, not taken) in the fifth pass of
+    the closing loop nest, while TAGE still learns it. The loop's two blocks both read bank 3 of
+    TAGE table 0 in every cycle, so an update of that bank issues only once it has aged and holds
+    S0. The entry that the first mispredicted exit allocated was written 11 cycles after its
+    commit. Of the two blocks predicted before then, one lost its training and the other allocated
+    the entry again one step lower, and at trace position 508,418 two taken trainings were still
+    queued, so the design read -2 where the model read +1. Through that lower count the next exit
+    set the entry's useful bit, and at 508,431 the entry no longer gave way to the taken bimodal.
+    No TAGE update was dropped (12,412 pushes). These are the bank-conflict delays that the model
+    leaves out and the 5 % bounds. With both predictors on, the branch mispredicts 6 times against
+    the model's 7, and ``dispatch`` and ``dispatch_small`` meet the limit (0.944 and 0.947).
 
 - No row of the list injects replays or traps with an MPKI knob. A probe with replays and traps
   injected (``PLUSARGS="+replay_rate=2 +trap_rate=1"``) on ``sort``, ``sort_small``, ``recurse``
@@ -115,28 +123,6 @@ Weaknesses
   not advanced. An in-sync entry with no advance in flight takes its committed count again, which
   repairs that, but an entry with advances in flight keeps the wrong count until then (14 of about
   3,800 loop predictions in one ``recurse`` run before the repair was added).
-- The loop unit rows ``loop_large`` and ``loop_small`` fail and carry ``known_issue``. Their
-  directed cases pass, among them the body branch that mispredicts every third pass, the restores
-  of review L6, the two-loop block of L7 and the redirect without a hit of L8, but the random case
-  reports 1,091 mismatches in the small build, and the large build's run stops at the design's own
-  assertion ``a_checkpoint_distinct`` (time 228,305) after ten printed mismatches. The mismatches
-  seen are of the checkpoint records and the reported direction of an entry that does not predict.
-  A triage against the specification found these kinds:
-
-  - The assertion fires in the bench's idle cycles, whose random S2 prediction can put both slots
-    at one offset. It and ``a_slots_distinct`` hold only when a block advances.
-  - An out-of-sync entry that a block older than its marker leaves alone was still counted as
-    advanced and entered the recent list, against the specification.
-  - The specification was silent on an own entry freed by a commit since the block's lookup
-    (the design leaves it out of the checkpoint, the model keeps it), on whether the recent list
-    keeps a record saved out of sync after a restore (the design drops it), and on the order of
-    the cycle's training and the recent list's pick.
-  - The S1 direction of an entry freed in the same cycle (moot, since the entry is freed).
-
-  The first two are faults of the design. A trial in a scratch copy, with both fixed, the model
-  taking the design's reading of the first two open points and the design taking the model's order
-  of training and pick, gave 0 and 2 mismatches (both of the last kind). The fixes came after the
-  layout of this RTL and are not in it.
 - A restore puts back every valid entry that an in-sync record names, also one that was freed and
   allocated to another branch since the block's lookup. The new entry then counts in sync from the
   old branch's count until its next exit or marker. It is not confident then, so by reasoning this
