@@ -320,6 +320,9 @@ different halfwords of its packet still trains one entry:
    * - mark_live
      - 1
      - ``mark`` names a block that has not yet retired
+   * - clean
+     - 1
+     - no outcome of the branch has been committed since the entry's last resync
 
 Beside the entries, a list of the two most recently advanced entries (``recent``, each an entry
 number and a valid bit, ``recent[0]`` first) picks the entries that a block checkpoints. Reset
@@ -399,18 +402,25 @@ hit. Every other entry has no step.
 - A valid entry that a checkpoint record names and that the record saved in sync takes the saved
   ``spec`` advanced by its step, is in sync with ``exit_seen`` clear, and records ``B`` in ``mark``
   (live).
+- A valid entry that a record saved out of sync names, that is in sync at the start of the restore
+  cycle (so it has resynced since ``B``'s S2) and whose ``clean`` bit is set, takes ``committed``
+  plus the saved ``spec`` (the saved ``spec`` alone when the record saved ``exit_seen``,
+  saturating at 1023), advanced by its step. It is then in sync with ``exit_seen`` clear and
+  records ``B`` in ``mark`` (live). Its marker at ``B``'s S2 was older than ``B`` and has retired
+  since, and no outcome has reached ``committed`` after it, so ``committed`` counts the outcomes up
+  to that marker and the saved ``spec`` those after it, up to ``B``.
 - Every other entry that is out of sync, or whose ``mark`` is live and at or younger than ``B``, is
   out of sync afterwards, with ``B`` as its marker, ``spec`` 0 and ``exit_seen`` clear. A record
-  saved out of sync gets this rule too. The entries that were in sync count in LOOP_DESYNC.
+  saved out of sync gets this rule too, unless the rule below takes it. The entries that were in
+  sync count in LOOP_DESYNC.
 - Every other entry stays in sync and advances ``spec`` by its step. This is how a mispredicted
   loop branch in a block that missed the BTB gets its corrected outcome.
 
 When the redirect names the block in S2, which did not advance, its loop metadata is formed again
 in the restore cycle from the registered halfword results and the table. After every restore,
-``recent`` holds the entries of the records saved in sync that are valid at the start of the
-restore cycle, in record order. A record saved out of sync leaves the list, because its entry is
-out of sync afterwards, and so does an entry freed since the block's S2, which the restore leaves
-alone. Comparing FTQ indices with their wrap bits, index ``x`` is younger than ``y`` when their
+``recent`` holds, in record order, the entries that the first two rules above put in sync. Any
+other record's entry leaves the list, because it is out of sync afterwards or was freed since the
+block's S2, which the restore leaves alone. Comparing FTQ indices with their wrap bits, index ``x`` is younger than ``y`` when their
 wrap bits are equal and ``x > y``, or differ and ``x < y``.
 
 The checkpoint of the recently advanced entries is what keeps a loop in sync while its body keeps
@@ -426,7 +436,9 @@ most one per cycle, with the block's commit update when it has one. A retirement
 restore acts after the restore, so an entry that the restore takes out of sync waits for ``B``.
 When the retiring block is an entry's ``mark``, ``mark_live`` clears, and an out-of-sync entry
 becomes in sync with ``spec`` set to ``committed + spec`` (``spec`` alone when ``exit_seen``,
-saturating at 1023), after the retiring block's own training, and ``exit_seen`` clears. Every
+saturating at 1023), after the retiring block's own training, and ``exit_seen`` clears. A resync
+sets ``clean``, and any training of the entry or its allocation clears it, the resync acting after
+the training of the same cycle. Every
 advance of a block older than the marker has by then reached ``committed``, and ``spec`` counted
 the younger ones. The entry takes the youngest block allocated in the FTQ as its ``mark``, live
 unless that block is the one retiring. The new count includes the advances of blocks still in
