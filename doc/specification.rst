@@ -411,7 +411,7 @@ hit. Every other entry has no step.
   to that marker and the saved ``spec`` those after it, up to ``B``.
 - Every other entry that is out of sync, or whose ``mark`` is live and at or younger than ``B``, is
   out of sync afterwards, with ``B`` as its marker, ``spec`` 0 and ``exit_seen`` clear. A record
-  saved out of sync gets this rule too, unless the rule below takes it. The entries that were in
+  saved out of sync gets this rule too, unless the second rule takes it. The entries that were in
   sync count in LOOP_DESYNC.
 - Every other entry stays in sync and advances ``spec`` by its step. This is how a mispredicted
   loop branch in a block that missed the BTB gets its corrected outcome.
