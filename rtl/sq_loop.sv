@@ -180,6 +180,8 @@ module sq_loop
   logic [Entries-1:0] in_sync_d;
   logic [Entries-1:0] mark_live_q;
   logic [Entries-1:0] mark_live_d;
+  logic [Entries-1:0] clean_q;
+  logic [Entries-1:0] clean_d;
   logic [Entries-1:0][LoopAgeBits-1:0] age_q;
   logic [Entries-1:0][LoopAgeBits-1:0] age_d;
 
@@ -379,6 +381,12 @@ module sq_loop
   // redirect's offset, found by address.
   mark_t restore_mark;
   tag_t restore_tag;
+  logic [1:0][Entries-1:0] record_hot;
+  logic [1:0] record_valid;
+  logic [1:0] record_clean;
+  logic [1:0] record_kept;
+  count_t [1:0] record_committed;
+  count_t [1:0] record_spec;
   logic [Entries-1:0] restore_saved;
   logic [Entries-1:0] restore_stepped;
   count_t [Entries-1:0] restore_spec;
@@ -388,15 +396,37 @@ module sq_loop
   assign restore_mark = mark_of(restore_ptr_i);
   assign restore_tag  = packet_tag(restore_pc_i[VaddrBits-1:PacketBits]);
 
+  // Records. An entry saved out of sync that has resynced since and trained nothing after it
+  // takes its committed count plus the saved one. The entry's terms are picked by a one-hot select
+  // and each record has one adder, because the record arrives late from the FTQ's SRAM.
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      count_t committed;
+      for (int i = 0; i < Entries; i++) begin
+        record_hot[k][i] = restore_meta_i.cp[k].valid &&
+            restore_meta_i.cp[k].entry[IndexBits-1:0] == index_t'(i);
+      end
+      record_valid[k] = (record_hot[k] & valid_q) != '0;
+      record_clean[k] = (record_hot[k] & in_sync_q & clean_q) != '0;
+      record_committed[k] = '0;
+      for (int i = 0; i < Entries; i++) begin
+        if (record_hot[k][i]) record_committed[k] = record_committed[k] | entry_q[i].committed;
+      end
+      committed = (restore_meta_i.cp[k].in_sync || restore_meta_i.cp[k].exit_seen) ? '0 :
+          record_committed[k];
+      record_spec[k] = count_add(committed, restore_meta_i.cp[k].spec);
+      record_kept[k] = restore_meta_i.cp[k].in_sync || record_clean[k];
+    end
+  end
+
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       restore_saved[i] = 1'b0;
-      restore_spec[i]  = restore_meta_i.cp[1].spec;
+      restore_spec[i]  = record_spec[1];
       for (int k = 1; k >= 0; k--) begin
-        if (restore_meta_i.cp[k].valid && restore_meta_i.cp[k].in_sync &&
-            restore_meta_i.cp[k].entry[IndexBits-1:0] == index_t'(i)) begin
+        if (record_hot[k][i] && record_kept[k]) begin
           restore_saved[i] = 1'b1;
-          restore_spec[i]  = restore_meta_i.cp[k].spec;
+          restore_spec[i]  = record_spec[k];
         end
       end
       restore_stepped[i] = valid_q[i] && (entry_q[i].tag == restore_tag) &&
@@ -513,6 +543,7 @@ module sq_loop
       logic valid;
       logic in_sync;
       logic mark_live;
+      logic clean;
       logic [LoopAgeBits-1:0] age;
       logic outcome;
       logic predicted;
@@ -521,6 +552,7 @@ module sq_loop
       valid = valid_q[i];
       in_sync = in_sync_q[i];
       mark_live = mark_live_q[i];
+      clean = clean_q[i];
       age = age_q[i];
       outcome = 1'b0;
       predicted = 1'b0;
@@ -548,6 +580,7 @@ module sq_loop
 
       // Training
       if (trained[i]) begin
+        clean = 1'b0;
         outcome = train_hit[0][i] ? update_i.br_taken[0] : update_i.br_taken[1];
         predicted = loop_held && update_meta.avail && (update_entry == index_t'(i));
         if (outcome == entry.dir) begin
@@ -585,6 +618,7 @@ module sq_loop
           entry.mark = mark_of(youngest_ptr_i);
           in_sync = 1'b1;
           mark_live = !youngest_retires;
+          clean = 1'b1;
         end
       end
 
@@ -605,6 +639,7 @@ module sq_loop
         entry.exit_seen = 1'b0;
         entry.mark = mark_of(youngest_ptr_i);
         age = AgeMax;
+        clean = 1'b0;
         in_sync = youngest_retires;
         mark_live = !youngest_retires;
       end else if (age_decay && age != '0) begin
@@ -628,6 +663,7 @@ module sq_loop
       valid_d[i] = valid;
       in_sync_d[i] = in_sync;
       mark_live_d[i] = mark_live;
+      clean_d[i] = clean;
       age_d[i] = age;
     end
   end
@@ -669,8 +705,7 @@ module sq_loop
   always_comb begin
     restored = '0;
     for (int k = 1; k >= 0; k--) begin
-      if (restore_meta_i.cp[k].valid && restore_meta_i.cp[k].in_sync &&
-          valid_q[restore_meta_i.cp[k].entry[IndexBits-1:0]]) begin
+      if (record_valid[k] && record_kept[k]) begin
         restored[1] = restored[0];
         restored[0] = '{valid: 1'b1, index: restore_meta_i.cp[k].entry[IndexBits-1:0]};
       end
@@ -694,7 +729,6 @@ module sq_loop
                            s2_pred_i.behind_offset, restore_meta_i.slot,
                            restore_meta_i.confident, restore_meta_i.avail, restore_meta_i.used,
                            restore_meta_i.dir, restore_meta_i.other_dir,
-                           restore_meta_i.cp[0].exit_seen, restore_meta_i.cp[1].exit_seen,
                            update_i.pd.third, update_i.pd.cfi[0].target_lo,
                            update_i.pd.cfi[0].carry, update_i.pd.cfi[1].target_lo,
                            update_i.pd.cfi[1].carry, update_i.taken, update_i.target,
@@ -709,6 +743,7 @@ module sq_loop
       valid_q <= '0;
       in_sync_q <= '0;
       mark_live_q <= '0;
+      clean_q <= '0;
       age_q <= '0;
       recent_q <= '0;
       recent_mask_q <= '0;
@@ -717,6 +752,7 @@ module sq_loop
       valid_q <= valid_d;
       in_sync_q <= in_sync_d;
       mark_live_q <= mark_live_d;
+      clean_q <= clean_d;
       age_q <= age_d;
       recent_q <= recent_d;
       recent_mask_q <= recent_mask_d;
@@ -865,12 +901,12 @@ module sq_loop
       else $error("sq_loop: slot %0d select differs from the compare for entry %0d", p, i);
     end
 
-    // A restore puts every entry saved in sync back in sync, with B as its mark
+    // A restore puts every entry that a record keeps back in sync, with B as its mark
     a_restore_saved_in_sync :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         restore_valid_i && valid_q[i] && restore_saved[i] |=>
         !valid_q[i] || in_sync_q[i] || $past(alloc_valid && alloc_index == index_t'(i)))
-    else $error("sq_loop: entry %0d saved in sync left out of sync by its restore", i);
+    else $error("sq_loop: entry %0d kept by its record left out of sync by its restore", i);
 
     // Every restart of the count at a restore clears exit-seen
     a_restore_restart_clears :
