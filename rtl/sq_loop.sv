@@ -534,7 +534,9 @@ module sq_loop
   // Nothing younger than the retiring block is in flight
   assign youngest_retires = retire_valid_i && (mark_of(youngest_ptr_i) == retire_mark);
 
-  // Next state, in the order restore, training, resync, allocation, advance
+  // Next state, in the order restore, training, resync, allocation, advance. A restore never
+  // meets an advance, so the state is formed twice, with the restore and with the advance, and
+  // restore_valid_i picks one. The late checkpoint and the late S2 slots then meet only there.
   logic [Entries-1:0] freed;
 
   always_comb begin
@@ -547,124 +549,140 @@ module sq_loop
       logic [LoopAgeBits-1:0] age;
       logic outcome;
       logic predicted;
+      entry_t [1:0] pass_entry;
+      logic [1:0] pass_valid;
+      logic [1:0] pass_in_sync;
+      logic [1:0] pass_mark_live;
+      logic [1:0] pass_clean;
+      logic [1:0][LoopAgeBits-1:0] pass_age;
 
-      entry = entry_q[i];
-      valid = valid_q[i];
-      in_sync = in_sync_q[i];
-      mark_live = mark_live_q[i];
-      clean = clean_q[i];
-      age = age_q[i];
-      outcome = 1'b0;
-      predicted = 1'b0;
       desync[i] = 1'b0;
+      for (int pass = 0; pass < 2; pass++) begin
+        entry = entry_q[i];
+        valid = valid_q[i];
+        in_sync = in_sync_q[i];
+        mark_live = mark_live_q[i];
+        clean = clean_q[i];
+        age = age_q[i];
+        outcome = 1'b0;
+        predicted = 1'b0;
 
-      // Restore
-      if (restore_valid_i && valid) begin
-        if (restore_saved[i]) begin
-          entry.spec = count_step(restore_spec[i], restore_step[i]);
-          entry.mark = restore_mark;
-          entry.exit_seen = 1'b0;
-          in_sync = 1'b1;
-          mark_live = 1'b1;
-        end else if (!in_sync || (mark_live && !younger(restore_mark, entry.mark))) begin
-          desync[i] = in_sync;
-          entry.spec = '0;
-          entry.mark = restore_mark;
-          entry.exit_seen = 1'b0;
-          in_sync = 1'b0;
-          mark_live = 1'b1;
-        end else begin
-          entry.spec = count_step(entry.spec, restore_step[i]);
-        end
-      end
-
-      // Training
-      if (trained[i]) begin
-        clean = 1'b0;
-        outcome = train_hit[0][i] ? update_i.br_taken[0] : update_i.br_taken[1];
-        predicted = loop_held && update_meta.avail && (update_entry == index_t'(i));
-        if (outcome == entry.dir) begin
-          if (entry.committed == CountMax) valid = 1'b0;
-          else entry.committed = entry.committed + 1'b1;
-        end else begin
-          if (entry.committed == '0) begin
-            valid = 1'b0;
-          end else if (entry.committed == entry.trip) begin
-            if (entry.conf != ConfMax) entry.conf = entry.conf + 1'b1;
+        // Restore
+        if (pass == 1 && valid) begin
+          if (restore_saved[i]) begin
+            entry.spec = count_step(restore_spec[i], restore_step[i]);
+            entry.mark = restore_mark;
+            entry.exit_seen = 1'b0;
+            in_sync = 1'b1;
+            mark_live = 1'b1;
+          end else if (!in_sync || (mark_live && !younger(restore_mark, entry.mark))) begin
+            desync[i] = restore_valid_i && in_sync;
+            entry.spec = '0;
+            entry.mark = restore_mark;
+            entry.exit_seen = 1'b0;
+            in_sync = 1'b0;
+            mark_live = 1'b1;
           end else begin
-            entry.trip = entry.committed;
+            entry.spec = count_step(entry.spec, restore_step[i]);
+          end
+        end
+
+        // Training
+        if (trained[i]) begin
+          clean = 1'b0;
+          outcome = train_hit[0][i] ? update_i.br_taken[0] : update_i.br_taken[1];
+          predicted = loop_held && update_meta.avail && (update_entry == index_t'(i));
+          if (outcome == entry.dir) begin
+            if (entry.committed == CountMax) valid = 1'b0;
+            else entry.committed = entry.committed + 1'b1;
+          end else begin
+            if (entry.committed == '0) begin
+              valid = 1'b0;
+            end else if (entry.committed == entry.trip) begin
+              if (entry.conf != ConfMax) entry.conf = entry.conf + 1'b1;
+            end else begin
+              entry.trip = entry.committed;
+              entry.conf = '0;
+            end
+            entry.committed = '0;
+          end
+          if (predicted && update_meta.dir == outcome) begin
+            if (update_meta.other_dir != outcome && age != AgeMax) begin
+              age = age + 1'b1;
+            end
+          end else if (predicted) begin
             entry.conf = '0;
           end
-          entry.committed = '0;
+          if (!valid) age = '0;
         end
-        if (predicted && update_meta.dir == outcome) begin
-          if (update_meta.other_dir != outcome && age != AgeMax) begin
-            age = age + 1'b1;
-          end
-        end else if (predicted) begin
-          entry.conf = '0;
-        end
-        if (!valid) age = '0;
-      end
 
-      // Resync at the marker's retirement. The count then holds the advances of blocks still in
-      // flight, so the youngest block becomes the mark: a restore of any of them must not leave
-      // the advances of the squashed path in the count.
-      if (retire_valid_i && valid && mark_live && entry.mark == retire_mark) begin
-        mark_live = 1'b0;
-        if (!in_sync) begin
-          if (!entry.exit_seen) entry.spec = count_add(entry.committed, entry.spec);
+        // Resync at the marker's retirement. The count then holds the advances of blocks still in
+        // flight, so the youngest block becomes the mark: a restore of any of them must not leave
+        // the advances of the squashed path in the count.
+        if (retire_valid_i && valid && mark_live && entry.mark == retire_mark) begin
+          mark_live = 1'b0;
+          if (!in_sync) begin
+            if (!entry.exit_seen) entry.spec = count_add(entry.committed, entry.spec);
+            entry.exit_seen = 1'b0;
+            entry.mark = mark_of(youngest_ptr_i);
+            in_sync = 1'b1;
+            mark_live = !youngest_retires;
+            clean = 1'b1;
+          end
+        end
+
+        // With no advance in flight the count is the committed one. This also repairs a count that
+        // missed a pass of a block whose BTB entry did not hold the branch.
+        if (valid && in_sync && !mark_live) entry.spec = entry.committed;
+
+        // Allocation, or aging when no entry is free
+        if (alloc_valid && index_t'(i) == alloc_index) begin
+          valid = 1'b1;
+          entry.tag = update_tag;
+          entry.offset = update_i.pd.cfi[alloc_branch].offset[SlotBits-1:0];
+          entry.dir = !update_i.br_taken[alloc_branch];
+          entry.trip = '0;
+          entry.committed = '0;
+          entry.spec = '0;
+          entry.conf = '0;
           entry.exit_seen = 1'b0;
           entry.mark = mark_of(youngest_ptr_i);
-          in_sync = 1'b1;
+          age = AgeMax;
+          clean = 1'b0;
+          in_sync = youngest_retires;
           mark_live = !youngest_retires;
-          clean = 1'b1;
+        end else if (age_decay && age != '0) begin
+          age = age - 1'b1;
         end
-      end
 
-      // With no advance in flight the count is the committed one. This also repairs a count that
-      // missed a pass of a block whose BTB entry did not hold the branch.
-      if (valid && in_sync && !mark_live) entry.spec = entry.committed;
-
-      // Allocation, or aging when no entry is free
-      if (alloc_valid && index_t'(i) == alloc_index) begin
-        valid = 1'b1;
-        entry.tag = update_tag;
-        entry.offset = update_i.pd.cfi[alloc_branch].offset[SlotBits-1:0];
-        entry.dir = !update_i.br_taken[alloc_branch];
-        entry.trip = '0;
-        entry.committed = '0;
-        entry.spec = '0;
-        entry.conf = '0;
-        entry.exit_seen = 1'b0;
-        entry.mark = mark_of(youngest_ptr_i);
-        age = AgeMax;
-        clean = 1'b0;
-        in_sync = youngest_retires;
-        mark_live = !youngest_retires;
-      end else if (age_decay && age != '0) begin
-        age = age - 1'b1;
-      end
-
-      // Advance
-      if (advance_step[i] != StepNone && valid && !(alloc_valid && index_t'(i) == alloc_index)) begin
-        if (in_sync) begin
-          entry.spec = count_step(entry.spec, advance_step[i]);
-          entry.mark = advance_mark;
-          mark_live = 1'b1;
-        end else if (younger(advance_mark, entry.mark)) begin
-          entry.spec = count_step(entry.spec, advance_step[i]);
-          if (advance_step[i] == StepExit) entry.exit_seen = 1'b1;
+        // Advance
+        if (pass == 0 && advance_step[i] != StepNone && valid &&
+            !(alloc_valid && index_t'(i) == alloc_index)) begin
+          if (in_sync) begin
+            entry.spec = count_step(entry.spec, advance_step[i]);
+            entry.mark = advance_mark;
+            mark_live = 1'b1;
+          end else if (younger(advance_mark, entry.mark)) begin
+            entry.spec = count_step(entry.spec, advance_step[i]);
+            if (advance_step[i] == StepExit) entry.exit_seen = 1'b1;
+          end
         end
+
+        pass_entry[pass] = entry;
+        pass_valid[pass] = valid;
+        pass_in_sync[pass] = in_sync;
+        pass_mark_live[pass] = mark_live;
+        pass_clean[pass] = clean;
+        pass_age[pass] = age;
       end
 
-      freed[i] = valid_q[i] && !valid;
-      entry_d[i] = entry;
-      valid_d[i] = valid;
-      in_sync_d[i] = in_sync;
-      mark_live_d[i] = mark_live;
-      clean_d[i] = clean;
-      age_d[i] = age;
+      entry_d[i] = pass_entry[restore_valid_i];
+      valid_d[i] = pass_valid[restore_valid_i];
+      in_sync_d[i] = pass_in_sync[restore_valid_i];
+      mark_live_d[i] = pass_mark_live[restore_valid_i];
+      clean_d[i] = pass_clean[restore_valid_i];
+      age_d[i] = pass_age[restore_valid_i];
+      freed[i] = valid_q[i] && !valid_d[i];
     end
   end
 
