@@ -23,6 +23,7 @@ package tb_loop_pkg;
     bit exit_seen;
     sq_ftq_ptr_t mark;
     bit mark_live;
+    bit clean;
   } entry_t;
 
   // Values of one halfword as the S1 lookup forms them
@@ -86,6 +87,8 @@ package tb_loop_pkg;
     EvRestoreRecent,
     EvRestoreTwo,
     EvRestoreOutOfSyncRecord,
+    EvRestoreResynced,
+    EvRestoreResyncedTrained,
     EvRestoreAddress,
     EvRestoreAddressNoHit,
     EvRestoreOwnUnrecorded,
@@ -445,21 +448,35 @@ package tb_loop_pkg;
           events[EvRestoreAddressNoHit]++;
       end
 
-      // Records saved in sync go back; one saved out of sync goes out of sync at B
+      // Records saved in sync go back. One saved out of sync whose entry has resynced since and
+      // trained nothing after it goes back from committed, any other goes out of sync at B.
       restored_count = 0;
+      kept = 0;
+      recent = '{-1, -1};
       for (int i = 0; i < 2; i++) begin
         int e;
+        int unsigned base;
         if (!meta.cp[i].valid) continue;
         e = meta.cp[i].entry;
         if (!state[e].valid) continue;
         if (!meta.cp[i].in_sync) begin
-          forced_out[e] = 1'b1;
-          events[EvRestoreOutOfSyncRecord]++;
-          continue;
+          if (!state[e].in_sync || !state[e].clean) begin
+            forced_out[e] = 1'b1;
+            events[EvRestoreOutOfSyncRecord]++;
+            if (state[e].in_sync) events[EvRestoreResyncedTrained]++;
+            continue;
+          end
+          base = meta.cp[i].exit_seen ? meta.cp[i].spec : state[e].committed + meta.cp[i].spec;
+          if (base > CountMax) base = CountMax;
+          events[EvRestoreResynced]++;
+        end else begin
+          base = meta.cp[i].spec;
         end
         restored[e] = 1'b1;
         restored_count++;
-        state[e].spec = advance_by(meta.cp[i].spec, step[e]);
+        recent[kept] = e;
+        kept++;
+        state[e].spec = advance_by(base, step[e]);
         state[e].in_sync = 1'b1;
         state[e].exit_seen = 1'b0;
         state[e].mark = in.restore_ptr;
@@ -490,16 +507,6 @@ package tb_loop_pkg;
           events[EvRestoreOwnUnrecorded]++;
         end
       end
-
-      // recent holds the entries of the records saved in sync that are valid at the start of the
-      // cycle, in record order
-      recent = '{-1, -1};
-      kept = 0;
-      for (int i = 0; i < 2; i++)
-        if (meta.cp[i].valid && meta.cp[i].in_sync && state[meta.cp[i].entry].valid) begin
-          recent[kept] = meta.cp[i].entry;
-          kept++;
-        end
     endfunction
 
     function void free(int e);
@@ -593,6 +600,7 @@ package tb_loop_pkg;
           e = find(tag, in.update.pd.cfi[j].offset);
           if (e < 0) continue;
           trained[e] = 1'b1;
+          state[e].clean = 1'b0;
           if (outcome[j] == state[e].dir) begin
             if (state[e].committed == CountMax) begin
               free(e);
@@ -639,6 +647,7 @@ package tb_loop_pkg;
             if (in.advance_valid && (bound[0] == e || bound[1] == e))
               events[EvResyncWithAdvance]++;
             state[e].in_sync = 1'b1;
+            state[e].clean = 1'b1;
             if (!state[e].exit_seen) begin
               state[e].spec = state[e].committed + state[e].spec;
               if (state[e].spec > CountMax) state[e].spec = CountMax;
@@ -687,6 +696,7 @@ package tb_loop_pkg;
             state[victim].age = AgeMax;
             state[victim].spec = 0;
             state[victim].exit_seen = 1'b0;
+            state[victim].clean = 1'b0;
             state[victim].mark = in.youngest;
             state[victim].in_sync = in.youngest == in.retire_ptr;
             state[victim].mark_live = !state[victim].in_sync;
