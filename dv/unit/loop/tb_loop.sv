@@ -1213,7 +1213,8 @@ module tb;
 
   // ---------------------------------------------------------------------------------------------
   // Redirect naming a block younger than a marker that has committed since: the entry resynced
-  // at the marker, and the record saved out of sync sends it out of sync again at the named block
+  // at the marker and trained nothing after it, so the record saved out of sync goes back from
+  // the committed count
 
   task automatic test_committed_marker_restore();
     sq_ftq_ptr_t marker;
@@ -1233,14 +1234,77 @@ module tb;
     hand_block(PcB, OffB, 1'b1);
     retire_through(marker);
     hand_redirect(named, OffB, 1'b1, 1'b0);
-    expect_true(seen_desync == 1, "B, in sync since its marker retired, leaves sync");
+    expect_true(seen_desync == 0, "B, resynced and clean, stays in sync");
     hand_block(PcB, OffB, 1'b1);
-    expect_cp("out of sync at the named block", 0, 1'b1, 0, 1'b0);
+    expect_cp("committed plus the saved count plus the named block's step", 0, 1'b1, 2 + 1 + 1,
+              1'b1);
     hand_block(PcB, OffB, 1'b1);
     retire_through(named);
     hand_block(PcB, OffB, 1'b1);
-    expect_cp("resync counts each pass once", 0, 1'b1, 2 + 2 + 2, 1'b1);
+    expect_cp("each pass counted once", 0, 1'b1, 2 + 2 + 2, 1'b1);
     drain();
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // The confident A goes out of sync at a redirect of a D block, and a later A block records it
+  // out of sync. After the D marker retires, a redirect of that A block puts A back in sync from
+  // its committed count while no A block has committed since the resync, and sends it out of
+  // sync at the named block once one has.
+
+  task automatic test_clean_restore();
+    sq_ftq_ptr_t marker;
+    sq_ftq_ptr_t named;
+    for (int trained = 0; trained < 2; trained++) begin
+      test_name = trained ? "restore after a training since the resync" :
+          "restore of a clean resynced entry";
+      do_reset();
+      make_confident(PcA, OffA);
+      make_confident(PcC, OffC);
+      make_confident(PcD, OffD);
+
+      // Two passes of A commit ahead of the marker. The C block pushes A out of recent.
+      hand_block(PcA, OffA, 1'b1);
+      hand_block(PcA, OffA, 1'b1);
+      hand_block(PcC, OffC, 1'b1);
+      hand_block(PcD, OffD, 1'b1);
+      marker = last_ptr;
+      expect_true(record_spec(seen_meta, 0) < 0, "D block records D and C, not A");
+      hand_block(PcA, OffA, 1'b1);
+      hand_redirect(marker, OffD, 1'b1, 1'b0);
+      expect_true(seen_desync == 1, "A leaves sync at the D block");
+
+      hand_block(PcA, OffA, 1'b1);
+      hand_block(PcA, OffA, 1'b1);
+      named = last_ptr;
+      expect_cp("named block records A out of sync", 0, 1'b1, 1, 1'b0);
+      expect_true(seen_meta.confident && !seen_meta.avail, "A confident and not predicting");
+      hand_block(PcA, OffA, 1'b1);
+      retire_through(marker);
+      if (trained) retire_blocks(1);
+      hand_redirect(named, OffA, 1'b1, 1'b0);
+      expect_true(seen_desync == trained, $sformatf("%0d entries leave sync at the A block",
+                                                    seen_desync));
+
+      // recent holds A first when A is back in sync, and loses it otherwise
+      hand_block(PcB, OffB, 1'b1);
+      expect_hit("B has no entry", 0, -1);
+      if (trained) begin
+        expect_true(record_spec(seen_meta, 0) < 0,
+                    $sformatf("recent lost A: meta (%s)", meta_text(seen_meta)));
+      end else begin
+        expect_true(seen_meta.cp[0].valid && seen_meta.cp[0].entry == 0,
+                    $sformatf("recent holds A first: meta (%s)", meta_text(seen_meta)));
+        expect_record("A back in sync from its committed count", 0, 2 + 1 + 1, 1'b1);
+      end
+      hand_block(PcA, OffA, 1'b1);
+      if (trained) expect_cp("A advanced out of sync", 0, 1'b1, 0, 1'b0);
+      else expect_cp("A advanced in sync", 0, 1'b1, 2 + 1 + 1, 1'b1);
+      expect_true(seen_meta.avail == !trained, "A predicts only in sync");
+      drain();
+      hand_block(PcA, OffA, 1'b1);
+      expect_cp("each pass counted once", 0, 1'b1, 2 + 2 + 1, 1'b1);
+      drain();
+    end
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -2044,6 +2108,7 @@ module tb;
 
   int unsigned seed;
   int unsigned minimum[EvCount];
+  int unsigned directed_events[EvCount];
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -2084,11 +2149,13 @@ module tb;
     test_body_mispredicts();
     test_early_exit_restore();
     test_committed_marker_restore();
+    test_clean_restore();
     test_inner_exit_outer_continue();
     test_no_hit_redirect();
     test_useful();
     test_perf_attribution();
     test_enable();
+    foreach (directed_events[i]) directed_events[i] = model.events[i];
     test_random();
 
     // Every case must have been reached
@@ -2112,6 +2179,20 @@ module tb;
         errors++;
         $display("MISMATCH coverage: %s reached %0d times, fewer than %0d", event_id.name(),
                  model.events[i], minimum[i]);
+      end
+    end
+
+    // The random case must reach the restore of a resynced entry on its own, and its trained
+    // variant
+    for (int i = int'(EvRestoreResynced); i <= int'(EvRestoreResyncedTrained); i++) begin
+      event_e event_id;
+      event_id = event_e'(i);
+      $display("tb: %-26s %0d in the random case", event_id.name(),
+               model.events[i] - directed_events[i]);
+      if (model.events[i] - directed_events[i] < 5) begin
+        errors++;
+        $display("MISMATCH coverage: random case reached %s %0d times, fewer than 5",
+                 event_id.name(), model.events[i] - directed_events[i]);
       end
     end
     $display("tb: %0d cycles, %0d mispredicts, %0d redirects, %0d replays, %0d overrides",
