@@ -1262,8 +1262,8 @@ module tb;
       make_confident(PcC, OffC);
       make_confident(PcD, OffD);
 
-      // Two passes of A commit ahead of the marker. The C block pushes A out of recent.
-      hand_block(PcA, OffA, 1'b1);
+      // One pass of A commits ahead of the marker, and a second would be a wrong prediction of
+      // its trip, which clears conf. The C block pushes A out of recent.
       hand_block(PcA, OffA, 1'b1);
       hand_block(PcC, OffC, 1'b1);
       hand_block(PcD, OffD, 1'b1);
@@ -1294,15 +1294,15 @@ module tb;
       end else begin
         expect_true(seen_meta.cp[0].valid && seen_meta.cp[0].entry == 0,
                     $sformatf("recent holds A first: meta (%s)", meta_text(seen_meta)));
-        expect_record("A back in sync from its committed count", 0, 2 + 1 + 1, 1'b1);
+        expect_record("A back in sync from its committed count", 0, 1 + 1 + 1, 1'b1);
       end
       hand_block(PcA, OffA, 1'b1);
       if (trained) expect_cp("A advanced out of sync", 0, 1'b1, 0, 1'b0);
-      else expect_cp("A advanced in sync", 0, 1'b1, 2 + 1 + 1, 1'b1);
+      else expect_cp("A advanced in sync", 0, 1'b1, 1 + 1 + 1, 1'b1);
       expect_true(seen_meta.avail == !trained, "A predicts only in sync");
       drain();
       hand_block(PcA, OffA, 1'b1);
-      expect_cp("each pass counted once", 0, 1'b1, 2 + 2 + 1, 1'b1);
+      expect_cp("each pass counted once", 0, 1'b1, 1 + 2 + 1, 1'b1);
       drain();
     end
   endtask
