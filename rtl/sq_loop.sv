@@ -180,6 +180,8 @@ module sq_loop
   logic [Entries-1:0] in_sync_d;
   logic [Entries-1:0] mark_live_q;
   logic [Entries-1:0] mark_live_d;
+  logic [Entries-1:0] clean_q;
+  logic [Entries-1:0] clean_d;
   logic [Entries-1:0][LoopAgeBits-1:0] age_q;
   logic [Entries-1:0][LoopAgeBits-1:0] age_d;
 
@@ -379,6 +381,12 @@ module sq_loop
   // redirect's offset, found by address.
   mark_t restore_mark;
   tag_t restore_tag;
+  logic [1:0][Entries-1:0] record_hot;
+  logic [1:0] record_valid;
+  logic [1:0] record_clean;
+  logic [1:0] record_kept;
+  count_t [1:0] record_committed;
+  count_t [1:0] record_spec;
   logic [Entries-1:0] restore_saved;
   logic [Entries-1:0] restore_stepped;
   count_t [Entries-1:0] restore_spec;
@@ -388,15 +396,37 @@ module sq_loop
   assign restore_mark = mark_of(restore_ptr_i);
   assign restore_tag  = packet_tag(restore_pc_i[VaddrBits-1:PacketBits]);
 
+  // Records. An entry saved out of sync that has resynced since and trained nothing after it
+  // takes its committed count plus the saved one. The entry's terms are picked by a one-hot select
+  // and each record has one adder, because the record arrives late from the FTQ's SRAM.
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      count_t committed;
+      for (int i = 0; i < Entries; i++) begin
+        record_hot[k][i] = restore_meta_i.cp[k].valid &&
+            restore_meta_i.cp[k].entry[IndexBits-1:0] == index_t'(i);
+      end
+      record_valid[k] = (record_hot[k] & valid_q) != '0;
+      record_clean[k] = (record_hot[k] & in_sync_q & clean_q) != '0;
+      record_committed[k] = '0;
+      for (int i = 0; i < Entries; i++) begin
+        if (record_hot[k][i]) record_committed[k] = record_committed[k] | entry_q[i].committed;
+      end
+      committed = (restore_meta_i.cp[k].in_sync || restore_meta_i.cp[k].exit_seen) ? '0 :
+          record_committed[k];
+      record_spec[k] = count_add(committed, restore_meta_i.cp[k].spec);
+      record_kept[k] = restore_meta_i.cp[k].in_sync || record_clean[k];
+    end
+  end
+
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       restore_saved[i] = 1'b0;
-      restore_spec[i]  = restore_meta_i.cp[1].spec;
+      restore_spec[i]  = record_spec[1];
       for (int k = 1; k >= 0; k--) begin
-        if (restore_meta_i.cp[k].valid && restore_meta_i.cp[k].in_sync &&
-            restore_meta_i.cp[k].entry[IndexBits-1:0] == index_t'(i)) begin
+        if (record_hot[k][i] && record_kept[k]) begin
           restore_saved[i] = 1'b1;
-          restore_spec[i]  = restore_meta_i.cp[k].spec;
+          restore_spec[i]  = record_spec[k];
         end
       end
       restore_stepped[i] = valid_q[i] && (entry_q[i].tag == restore_tag) &&
@@ -504,7 +534,9 @@ module sq_loop
   // Nothing younger than the retiring block is in flight
   assign youngest_retires = retire_valid_i && (mark_of(youngest_ptr_i) == retire_mark);
 
-  // Next state, in the order restore, training, resync, allocation, advance
+  // Next state, in the order restore, training, resync, allocation, advance. A restore never
+  // meets an advance, so the state is formed twice, with the restore and with the advance, and
+  // restore_valid_i picks one. The late checkpoint and the late S2 slots then meet only there.
   logic [Entries-1:0] freed;
 
   always_comb begin
@@ -513,122 +545,144 @@ module sq_loop
       logic valid;
       logic in_sync;
       logic mark_live;
+      logic clean;
       logic [LoopAgeBits-1:0] age;
       logic outcome;
       logic predicted;
+      entry_t [1:0] pass_entry;
+      logic [1:0] pass_valid;
+      logic [1:0] pass_in_sync;
+      logic [1:0] pass_mark_live;
+      logic [1:0] pass_clean;
+      logic [1:0][LoopAgeBits-1:0] pass_age;
 
-      entry = entry_q[i];
-      valid = valid_q[i];
-      in_sync = in_sync_q[i];
-      mark_live = mark_live_q[i];
-      age = age_q[i];
-      outcome = 1'b0;
-      predicted = 1'b0;
       desync[i] = 1'b0;
+      for (int pass = 0; pass < 2; pass++) begin
+        entry = entry_q[i];
+        valid = valid_q[i];
+        in_sync = in_sync_q[i];
+        mark_live = mark_live_q[i];
+        clean = clean_q[i];
+        age = age_q[i];
+        outcome = 1'b0;
+        predicted = 1'b0;
 
-      // Restore
-      if (restore_valid_i && valid) begin
-        if (restore_saved[i]) begin
-          entry.spec = count_step(restore_spec[i], restore_step[i]);
-          entry.mark = restore_mark;
-          entry.exit_seen = 1'b0;
-          in_sync = 1'b1;
-          mark_live = 1'b1;
-        end else if (!in_sync || (mark_live && !younger(restore_mark, entry.mark))) begin
-          desync[i] = in_sync;
-          entry.spec = '0;
-          entry.mark = restore_mark;
-          entry.exit_seen = 1'b0;
-          in_sync = 1'b0;
-          mark_live = 1'b1;
-        end else begin
-          entry.spec = count_step(entry.spec, restore_step[i]);
-        end
-      end
-
-      // Training
-      if (trained[i]) begin
-        outcome = train_hit[0][i] ? update_i.br_taken[0] : update_i.br_taken[1];
-        predicted = loop_held && update_meta.avail && (update_entry == index_t'(i));
-        if (outcome == entry.dir) begin
-          if (entry.committed == CountMax) valid = 1'b0;
-          else entry.committed = entry.committed + 1'b1;
-        end else begin
-          if (entry.committed == '0) begin
-            valid = 1'b0;
-          end else if (entry.committed == entry.trip) begin
-            if (entry.conf != ConfMax) entry.conf = entry.conf + 1'b1;
+        // Restore
+        if (pass == 1 && valid) begin
+          if (restore_saved[i]) begin
+            entry.spec = count_step(restore_spec[i], restore_step[i]);
+            entry.mark = restore_mark;
+            entry.exit_seen = 1'b0;
+            in_sync = 1'b1;
+            mark_live = 1'b1;
+          end else if (!in_sync || (mark_live && !younger(restore_mark, entry.mark))) begin
+            desync[i] = restore_valid_i && in_sync;
+            entry.spec = '0;
+            entry.mark = restore_mark;
+            entry.exit_seen = 1'b0;
+            in_sync = 1'b0;
+            mark_live = 1'b1;
           end else begin
-            entry.trip = entry.committed;
+            entry.spec = count_step(entry.spec, restore_step[i]);
+          end
+        end
+
+        // Training
+        if (trained[i]) begin
+          clean = 1'b0;
+          outcome = train_hit[0][i] ? update_i.br_taken[0] : update_i.br_taken[1];
+          predicted = loop_held && update_meta.avail && (update_entry == index_t'(i));
+          if (outcome == entry.dir) begin
+            if (entry.committed == CountMax) valid = 1'b0;
+            else entry.committed = entry.committed + 1'b1;
+          end else begin
+            if (entry.committed == '0) begin
+              valid = 1'b0;
+            end else if (entry.committed == entry.trip) begin
+              if (entry.conf != ConfMax) entry.conf = entry.conf + 1'b1;
+            end else begin
+              entry.trip = entry.committed;
+              entry.conf = '0;
+            end
+            entry.committed = '0;
+          end
+          if (predicted && update_meta.dir == outcome) begin
+            if (update_meta.other_dir != outcome && age != AgeMax) begin
+              age = age + 1'b1;
+            end
+          end else if (predicted) begin
             entry.conf = '0;
           end
-          entry.committed = '0;
+          if (!valid) age = '0;
         end
-        if (predicted && update_meta.dir == outcome) begin
-          if (update_meta.other_dir != outcome && age != AgeMax) begin
-            age = age + 1'b1;
-          end
-        end else if (predicted) begin
-          entry.conf = '0;
-        end
-        if (!valid) age = '0;
-      end
 
-      // Resync at the marker's retirement. The count then holds the advances of blocks still in
-      // flight, so the youngest block becomes the mark: a restore of any of them must not leave
-      // the advances of the squashed path in the count.
-      if (retire_valid_i && valid && mark_live && entry.mark == retire_mark) begin
-        mark_live = 1'b0;
-        if (!in_sync) begin
-          if (!entry.exit_seen) entry.spec = count_add(entry.committed, entry.spec);
+        // Resync at the marker's retirement. The count then holds the advances of blocks still in
+        // flight, so the youngest block becomes the mark: a restore of any of them must not leave
+        // the advances of the squashed path in the count.
+        if (retire_valid_i && valid && mark_live && entry.mark == retire_mark) begin
+          mark_live = 1'b0;
+          if (!in_sync) begin
+            if (!entry.exit_seen) entry.spec = count_add(entry.committed, entry.spec);
+            entry.exit_seen = 1'b0;
+            entry.mark = mark_of(youngest_ptr_i);
+            in_sync = 1'b1;
+            mark_live = !youngest_retires;
+            clean = 1'b1;
+          end
+        end
+
+        // With no advance in flight the count is the committed one. This also repairs a count that
+        // missed a pass of a block whose BTB entry did not hold the branch.
+        if (valid && in_sync && !mark_live) entry.spec = entry.committed;
+
+        // Allocation, or aging when no entry is free
+        if (alloc_valid && index_t'(i) == alloc_index) begin
+          valid = 1'b1;
+          entry.tag = update_tag;
+          entry.offset = update_i.pd.cfi[alloc_branch].offset[SlotBits-1:0];
+          entry.dir = !update_i.br_taken[alloc_branch];
+          entry.trip = '0;
+          entry.committed = '0;
+          entry.spec = '0;
+          entry.conf = '0;
           entry.exit_seen = 1'b0;
           entry.mark = mark_of(youngest_ptr_i);
-          in_sync = 1'b1;
+          age = AgeMax;
+          clean = 1'b0;
+          in_sync = youngest_retires;
           mark_live = !youngest_retires;
+        end else if (age_decay && age != '0) begin
+          age = age - 1'b1;
         end
-      end
 
-      // With no advance in flight the count is the committed one. This also repairs a count that
-      // missed a pass of a block whose BTB entry did not hold the branch.
-      if (valid && in_sync && !mark_live) entry.spec = entry.committed;
-
-      // Allocation, or aging when no entry is free
-      if (alloc_valid && index_t'(i) == alloc_index) begin
-        valid = 1'b1;
-        entry.tag = update_tag;
-        entry.offset = update_i.pd.cfi[alloc_branch].offset[SlotBits-1:0];
-        entry.dir = !update_i.br_taken[alloc_branch];
-        entry.trip = '0;
-        entry.committed = '0;
-        entry.spec = '0;
-        entry.conf = '0;
-        entry.exit_seen = 1'b0;
-        entry.mark = mark_of(youngest_ptr_i);
-        age = AgeMax;
-        in_sync = youngest_retires;
-        mark_live = !youngest_retires;
-      end else if (age_decay && age != '0) begin
-        age = age - 1'b1;
-      end
-
-      // Advance
-      if (advance_step[i] != StepNone && valid && !(alloc_valid && index_t'(i) == alloc_index)) begin
-        if (in_sync) begin
-          entry.spec = count_step(entry.spec, advance_step[i]);
-          entry.mark = advance_mark;
-          mark_live = 1'b1;
-        end else if (younger(advance_mark, entry.mark)) begin
-          entry.spec = count_step(entry.spec, advance_step[i]);
-          if (advance_step[i] == StepExit) entry.exit_seen = 1'b1;
+        // Advance
+        if (pass == 0 && advance_step[i] != StepNone && valid &&
+            !(alloc_valid && index_t'(i) == alloc_index)) begin
+          if (in_sync) begin
+            entry.spec = count_step(entry.spec, advance_step[i]);
+            entry.mark = advance_mark;
+            mark_live = 1'b1;
+          end else if (younger(advance_mark, entry.mark)) begin
+            entry.spec = count_step(entry.spec, advance_step[i]);
+            if (advance_step[i] == StepExit) entry.exit_seen = 1'b1;
+          end
         end
+
+        pass_entry[pass] = entry;
+        pass_valid[pass] = valid;
+        pass_in_sync[pass] = in_sync;
+        pass_mark_live[pass] = mark_live;
+        pass_clean[pass] = clean;
+        pass_age[pass] = age;
       end
 
-      freed[i] = valid_q[i] && !valid;
-      entry_d[i] = entry;
-      valid_d[i] = valid;
-      in_sync_d[i] = in_sync;
-      mark_live_d[i] = mark_live;
-      age_d[i] = age;
+      entry_d[i] = pass_entry[restore_valid_i];
+      valid_d[i] = pass_valid[restore_valid_i];
+      in_sync_d[i] = pass_in_sync[restore_valid_i];
+      mark_live_d[i] = pass_mark_live[restore_valid_i];
+      clean_d[i] = pass_clean[restore_valid_i];
+      age_d[i] = pass_age[restore_valid_i];
+      freed[i] = valid_q[i] && !valid_d[i];
     end
   end
 
@@ -669,8 +723,7 @@ module sq_loop
   always_comb begin
     restored = '0;
     for (int k = 1; k >= 0; k--) begin
-      if (restore_meta_i.cp[k].valid && restore_meta_i.cp[k].in_sync &&
-          valid_q[restore_meta_i.cp[k].entry[IndexBits-1:0]]) begin
+      if (record_valid[k] && record_kept[k]) begin
         restored[1] = restored[0];
         restored[0] = '{valid: 1'b1, index: restore_meta_i.cp[k].entry[IndexBits-1:0]};
       end
@@ -694,7 +747,6 @@ module sq_loop
                            s2_pred_i.behind_offset, restore_meta_i.slot,
                            restore_meta_i.confident, restore_meta_i.avail, restore_meta_i.used,
                            restore_meta_i.dir, restore_meta_i.other_dir,
-                           restore_meta_i.cp[0].exit_seen, restore_meta_i.cp[1].exit_seen,
                            update_i.pd.third, update_i.pd.cfi[0].target_lo,
                            update_i.pd.cfi[0].carry, update_i.pd.cfi[1].target_lo,
                            update_i.pd.cfi[1].carry, update_i.taken, update_i.target,
@@ -709,6 +761,7 @@ module sq_loop
       valid_q <= '0;
       in_sync_q <= '0;
       mark_live_q <= '0;
+      clean_q <= '0;
       age_q <= '0;
       recent_q <= '0;
       recent_mask_q <= '0;
@@ -717,6 +770,7 @@ module sq_loop
       valid_q <= valid_d;
       in_sync_q <= in_sync_d;
       mark_live_q <= mark_live_d;
+      clean_q <= clean_d;
       age_q <= age_d;
       recent_q <= recent_d;
       recent_mask_q <= recent_mask_d;
@@ -865,12 +919,12 @@ module sq_loop
       else $error("sq_loop: slot %0d select differs from the compare for entry %0d", p, i);
     end
 
-    // A restore puts every entry saved in sync back in sync, with B as its mark
+    // A restore puts every entry that a record keeps back in sync, with B as its mark
     a_restore_saved_in_sync :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         restore_valid_i && valid_q[i] && restore_saved[i] |=>
         !valid_q[i] || in_sync_q[i] || $past(alloc_valid && alloc_index == index_t'(i)))
-    else $error("sq_loop: entry %0d saved in sync left out of sync by its restore", i);
+    else $error("sq_loop: entry %0d kept by its record left out of sync by its restore", i);
 
     // Every restart of the count at a restore clears exit-seen
     a_restore_restart_clears :
