@@ -741,3 +741,36 @@ each with the test that failed before the fix.
      - The checkpoint takes a confident bound entry first, then the active entry, then any bound
        entry.
      - ``looplong``, ``looplong_small``, ``loop_reset``
+   * - R51
+     - The large build's layout missed setup by 180.2 ps on a path from the FTQ's retire pointer
+       through the loop predictor's commit training (an exit that frees an entry) into its list of
+       recently advanced entries, which dropped an entry freed in the same cycle.
+     - high
+     - The entries that a cycle frees or allocates are registered and mask the list one cycle
+       later, and the pick reads the entries as they are at the start of the cycle (specification,
+       loop predictor).
+     - ``make pnr`` of the large build, whose violating paths no longer include it;
+       ``loop_large``, ``loop_small``
+   * - R52
+     - An out-of-sync entry that a block older than its marker left alone was still counted as
+       advanced and entered the recent list, so a later checkpoint could take it in place of an
+       entry that had advanced.
+     - medium
+     - Only the entries that the block steps enter the list.
+     - random case of ``loop_large`` and ``loop_small``
+   * - R53
+     - The loop predictor's ``a_checkpoint_distinct`` and ``a_slots_distinct`` fired in cycles with
+       no advancing S2 block, whose slots the unit testbench drives at random.
+     - low
+     - Both hold only for an advancing S2 block.
+     - random case of ``loop_large`` and ``loop_small``
+   * - R54
+     - In ``threebr`` the confident entry of a trip-one branch fell out of sync at 20 restores
+       while TAGE trained. Each restored block had saved the entry out of sync and the entry had
+       resynced since, so the restore took it out of sync again with the restored block as its
+       marker, and TAGE mispredicted the branch meanwhile (74 mispredicts against the model's 64).
+     - medium
+     - A ``clean`` bit per entry. A restore puts back an entry saved out of sync that has resynced
+       since and trained nothing after its resync, from its committed count and the saved count.
+     - ``threebr``, ``threebr_small`` (model limit met); the loop unit cases for a clean and a
+       trained resynced entry, and the random case's count of the rule
