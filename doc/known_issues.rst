@@ -23,24 +23,19 @@ Each of the targets below has had two rounds of work or more.
   limit needs, so the loss comes from the program's closing blocks and not from a stall.
 - Conditional MPKI at most 5 % above the reference model, both scored at the design's update
   timing with the loop predictor and the corrector on, is met on every row that checks it except
-  ``threebr`` (1.156 times the reference, 74 mispredicts against 64), ``threebr_small`` (1.17, 63
-  against 54) and ``dispatch_nolpsc`` (1.111). These three name the model limit in
-  ``+known_miss``. The model forms its blocks from its own predictions, starts one at every
-  injected replay, trap return and restart, and has the reset sweep (specification, "Targets and how
-  they are measured"). With its earlier blocks, formed from the committed stream alone and without
-  the sweep, ``recurse``, ``twosite``, ``bytecode``, ``bankloop`` and ``loop_one`` missed the limit
-  too. The restore of the two most recently advanced loop entries brought ``databranch`` (0.988 and
-  1.032), its ``tage_toggle_small`` row (0.995) and every other loop row inside the limit, with
-  ``LOOP_LOST`` on ``databranch`` from 882 and 1,681 to 0.
+  ``dispatch_nolpsc`` (1.111), which names the model limit in ``+known_miss``. The model forms its
+  blocks from its own predictions, starts one at every injected replay, trap return and restart,
+  and has the reset sweep (specification, "Targets and how they are measured"). With its earlier
+  blocks, formed from the committed stream alone and without the sweep, ``recurse``, ``twosite``,
+  ``bytecode``, ``bankloop`` and ``loop_one`` missed the limit too. The restore of the two most
+  recently advanced loop entries brought ``databranch`` (0.988 and 1.032), its
+  ``tage_toggle_small`` row (0.995) and every other loop row inside the limit, with ``LOOP_LOST``
+  on ``databranch`` from 882 and 1,681 to 0. ``threebr`` had missed it since the loop predictor's
+  S2 binding (74 mispredicts against 64 large, 63 against 54 small), because a restore took the
+  confident entry of its trip-one branch out of sync again whenever the restored block had saved
+  it out of sync and it had resynced since (design review R54). The restore of such entries brings
+  it to 0.969 and 1.018.
 
-  - ``threebr`` met the limit with the RTL before the loop predictor's S2 binding and two-entry
-    checkpoint (63 mispredicts against the corrected model's 64 in the large build) and misses it
-    with this RTL. With both predictors off (``threebr_nolpsc``) the design is unchanged at 77
-    mispredicts against the model's 80, so the eleven extra mispredicts come from the loop
-    predictor's or the corrector's new behaviour. Branch by branch (``+mpki_by_pc``), they are of
-    the branches at 0x80000086 (11 against 6), 0x8000008e (20 against 17), 0x80000096 (23 against
-    22) and 0x800000a4 (8 against 7), and all but one fall in the first 1,500 cycles, while the
-    tables train. The mechanism has not been traced further.
   - ``dispatch_nolpsc`` mispredicts 20 times against the model's 18, a limit of 18.9. Both extra
     mispredicts are of the loop branch at 0x800000ce (taken, taken, not taken) in the fifth pass of
     the closing loop nest, while TAGE still learns it. The loop's two blocks both read bank 3 of
