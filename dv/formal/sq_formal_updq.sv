@@ -54,76 +54,29 @@ module sq_formal_updq
   logic sweep;
   logic [UpdqRowBits-1:0] sweep_row;
 
-  if (Rmw) begin : g_rmw
-    sq_formal_updq_rmw_dut u_dut (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .push_valid_i (push_valid_i),
-        .push_bank_i  (push_bank_i),
-        .push_row_i   (push_row_i),
-        .push_data_i  (push_mark),
-        .push_drop_o  (push_drop),
-        .pred_valid_i (pred_valid_i),
-        .pred_bank_i  (pred_bank_i),
-        .aged_o       (aged_o),
-        .issue_valid_o(issue_valid),
-        .issue_write_o(issue_write),
-        .issue_row_o  (issue_row),
-        .issue_data_o (issue_data),
-        .rmw_valid_o  (rmw_valid),
-        .rmw_data_o   (rmw_data),
-        .rmw_wdata_i  (rmw_data),
-        .count_o      (count),
-        .sweep_o      (sweep),
-        .sweep_row_o  (sweep_row)
-    );
-  end else begin : g_plain
-    sq_formal_updq_plain_dut u_dut (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .push_valid_i (push_valid_i),
-        .push_bank_i  (push_bank_i),
-        .push_row_i   (push_row_i),
-        .push_data_i  (push_mark),
-        .push_drop_o  (push_drop),
-        .pred_valid_i (pred_valid_i),
-        .pred_bank_i  (pred_bank_i),
-        .aged_o       (aged_o),
-        .issue_valid_o(issue_valid),
-        .issue_write_o(issue_write),
-        .issue_row_o  (issue_row),
-        .issue_data_o (issue_data),
-        .rmw_valid_o  (rmw_valid),
-        .rmw_data_o   (rmw_data),
-        .rmw_wdata_i  (rmw_data),
-        .count_o      (count),
-        .sweep_o      (sweep),
-        .sweep_row_o  (sweep_row)
-    );
-  end
-
-  // Environment
-`ifdef FORMAL
-  logic formal_start_q = 1'b1;
-
-  always_ff @(posedge clk_i) formal_start_q <= 1'b0;
-
-  always_comb begin
-    assume (rst_ni == !formal_start_q);
-  end
-`endif
-
-  // The owner makes a prediction read while an update is aged only in the cycle after a redirect,
-  // and a redirect cycle makes no read
-  logic pred_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) pred_q <= 1'b0;
-    else pred_q <= pred_valid_i;
-  end
-
-  m_read_when_aged_after_idle :
-  assume property (@(posedge clk_i) !rst_ni || !(pred_valid_i && aged_o && pred_q));
+  sq_formal_updq_env #(
+      .Rmw(Rmw)
+  ) u_env (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_valid_i (push_valid_i),
+      .push_bank_i  (push_bank_i),
+      .push_row_i   (push_row_i),
+      .push_data_i  (push_mark),
+      .push_drop_o  (push_drop),
+      .pred_valid_i (pred_valid_i),
+      .pred_bank_i  (pred_bank_i),
+      .aged_o       (aged_o),
+      .issue_valid_o(issue_valid),
+      .issue_write_o(issue_write),
+      .issue_row_o  (issue_row),
+      .issue_data_o (issue_data),
+      .rmw_valid_o  (rmw_valid),
+      .rmw_data_o   (rmw_data),
+      .count_o      (count),
+      .sweep_o      (sweep),
+      .sweep_row_o  (sweep_row)
+  );
 
   // Marked updates. A marked push that is dropped marks nothing, so a later one may take the mark.
   logic push_accept;

@@ -18,14 +18,12 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-rmw: read_slang -D FORMAL --top sq_formal_updq_rmw_dut sq_pkg.sv sq_formal_pkg.sv sq_pred_updq.sv sq_formal_updq_rmw_dut.sv
-plain: read_slang -D FORMAL --top sq_formal_updq_plain_dut sq_pkg.sv sq_formal_pkg.sv sq_pred_updq.sv sq_formal_updq_plain_dut.sv
-rmw: read_slang -D FORMAL --top sq_formal_updq -G Rmw=1 sq_pkg.sv sq_formal_pkg.sv sq_formal_updq.sv
-plain: read_slang -D FORMAL --top sq_formal_updq -G Rmw=0 sq_pkg.sv sq_formal_pkg.sv sq_formal_updq.sv
+rmw: read_slang -D FORMAL --top sq_formal_updq -G Rmw=1 sq_pkg.sv sq_formal_pkg.sv sq_pred_updq.sv sq_formal_updq_env.sv sq_formal_updq.sv
+plain: read_slang -D FORMAL --top sq_formal_updq -G Rmw=0 sq_pkg.sv sq_formal_pkg.sv sq_pred_updq.sv sq_formal_updq_env.sv sq_formal_updq.sv
 rmw: prep -top sq_formal_updq
 plain: prep -top sq_formal_updq
-rmw_wait: read_slang -D FORMAL --top sq_formal_updq_wait -G Rmw=1 -G Depth=3 sq_pkg.sv sq_formal_pkg.sv sq_pred_updq.sv sq_formal_updq_rmw_dut.sv sq_formal_updq_plain_dut.sv sq_formal_updq_wait.sv
-plain_wait: read_slang -D FORMAL --top sq_formal_updq_wait -G Rmw=0 -G Depth=3 sq_pkg.sv sq_formal_pkg.sv sq_pred_updq.sv sq_formal_updq_rmw_dut.sv sq_formal_updq_plain_dut.sv sq_formal_updq_wait.sv
+rmw_wait: read_slang -D FORMAL --top sq_formal_updq_wait -G Rmw=1 -G Depth=3 sq_pkg.sv sq_formal_pkg.sv sq_pred_updq.sv sq_formal_updq_env.sv sq_formal_updq_wait.sv
+plain_wait: read_slang -D FORMAL --top sq_formal_updq_wait -G Rmw=0 -G Depth=3 sq_pkg.sv sq_formal_pkg.sv sq_pred_updq.sv sq_formal_updq_env.sv sq_formal_updq_wait.sv
 rmw_wait: prep -top sq_formal_updq_wait
 plain_wait: prep -top sq_formal_updq_wait
 
@@ -33,7 +31,6 @@ plain_wait: prep -top sq_formal_updq_wait
 rtl/sq_pkg.sv
 rtl/sq_pred_updq.sv
 sq_formal_pkg.sv
-sq_formal_updq_rmw_dut.sv
-sq_formal_updq_plain_dut.sv
+sq_formal_updq_env.sv
 sq_formal_updq.sv
 sq_formal_updq_wait.sv

@@ -1,8 +1,9 @@
-// Update queue of the plain-write kind at the proof size, or at a smaller depth
-module sq_formal_updq_plain_dut
+// Update queue at a proof depth, with the owner's read rule and the proof's reset
+module sq_formal_updq_env
   import sq_pkg::*;
   import sq_formal_pkg::*;
 #(
+    parameter bit Rmw = 1'b1,
     parameter int unsigned Depth = UpdqCfg.UpdQueueDepth,
     localparam int unsigned CountBits = $clog2(Depth + 1)
 ) (
@@ -26,7 +27,6 @@ module sq_formal_updq_plain_dut
 
     output logic [1:0]                   rmw_valid_o,
     output logic [1:0][UpdqDataBits-1:0] rmw_data_o,
-    input  logic [1:0][UpdqDataBits-1:0] rmw_wdata_i,
 
     output logic [CountBits-1:0] count_o,
 
@@ -43,11 +43,13 @@ module sq_formal_updq_plain_dut
 
   localparam sq_cfg_t Cfg = depth_cfg();
 
+  // Queue of either kind; the capture goes back as the write data, so a marked update keeps its
+  // mark through a read-modify-write
   sq_pred_updq #(
       .Cfg     (Cfg),
       .RowBits (UpdqRowBits),
       .DataBits(UpdqDataBits),
-      .Rmw     (1'b0)
+      .Rmw     (Rmw)
   ) u_updq (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -65,10 +67,33 @@ module sq_formal_updq_plain_dut
       .issue_data_o (issue_data_o),
       .rmw_valid_o  (rmw_valid_o),
       .rmw_data_o   (rmw_data_o),
-      .rmw_wdata_i  (rmw_wdata_i),
+      .rmw_wdata_i  (rmw_data_o),
       .count_o      (count_o),
       .sweep_o      (sweep_o),
       .sweep_row_o  (sweep_row_o)
   );
+
+  // Proof reset
+`ifdef FORMAL
+  logic formal_start_q = 1'b1;
+
+  always_ff @(posedge clk_i) formal_start_q <= 1'b0;
+
+  always_comb begin
+    assume (rst_ni == !formal_start_q);
+  end
+`endif
+
+  // The owner makes a prediction read while an update is aged only in the cycle after a redirect,
+  // and a redirect cycle makes no read
+  logic pred_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) pred_q <= 1'b0;
+    else pred_q <= pred_valid_i;
+  end
+
+  m_read_when_aged_after_idle :
+  assume property (@(posedge clk_i) !rst_ni || !(pred_valid_i && aged_o && pred_q));
 
 endmodule
