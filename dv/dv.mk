@@ -47,9 +47,10 @@ SIM_DIR := $(DV_OUT)/sim-$(BUILD)$(SIM_TAG)$(if $(filter 1,$(COVERAGE)),-cov,)
 SIM := $(SIM_DIR)/Vtb
 SIM_DEFINES := $(if $(filter small,$(BUILD)),-DSQ_SMALL,)
 COV_SCOPE := $(if $(filter 1,$(COVERAGE)),$(DV_ROOT)/dv/cov/scope.vlt,)
-VFLAGS := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
-    --x-initial unique --top-module tb -j $(JOBS) $(SIM_DEFINES) \
-    $(if $(COV_SCOPE),--coverage-line $(COV_SCOPE),)
+VFLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
+    --x-initial unique --top-module tb $(SIM_DEFINES) $(if $(COV_SCOPE),--coverage-line $(COV_SCOPE),)
+# The C++ build is a make of its own, which takes its jobs from a calling make -j, or else JOBS
+SIM_MAKE_JOBS = $(if $(findstring --jobserver-auth=,$(MAKEFLAGS)),,-j $(JOBS))
 TB_SOURCES := $(shell sed -e 's|^|$(DV_ROOT)/|' $(DV_ROOT)/dv/tb.f)
 MODEL_SOURCES := $(wildcard $(DV_ROOT)/dv/models/sram/*.sv)
 RTL_SOURCES = $(shell sed -e '/^\s*$$/d' -e '/^\s*\(#\|\/\/\)/d' -e 's|^\([^/+-]\)|$(dir $(RTL_F))\1|' $(RTL_F))
@@ -84,8 +85,9 @@ $(PROGS)/%.trace: $(PROGS)/%.elf $(DV_ROOT)/dv/tb/spike_trace.py | dv-tools
 
 $(SIM): $(TB_SOURCES) $(MODEL_SOURCES) $(RTL_F) $(RTL_SOURCES) $(COV_SCOPE)
 	@mkdir -p $(SIM_DIR)
-	$(VERILATOR) $(VFLAGS) -Mdir $(SIM_DIR) -o Vtb $(filter %sq_pkg.sv,$(RTL_SOURCES)) \
-	    $(MODEL_SOURCES) $(TB_SOURCES) $(filter-out %sq_pkg.sv,$(RTL_SOURCES)) > $(SIM_DIR)/build.log 2>&1 \
+	{ $(VERILATOR) $(VFLAGS) -Mdir $(SIM_DIR) -o Vtb $(filter %sq_pkg.sv,$(RTL_SOURCES)) \
+	    $(MODEL_SOURCES) $(TB_SOURCES) $(filter-out %sq_pkg.sv,$(RTL_SOURCES)) && \
+	    $(MAKE) --no-print-directory -C $(SIM_DIR) -f Vtb.mk $(SIM_MAKE_JOBS); } > $(SIM_DIR)/build.log 2>&1 \
 	    || (tail -40 $(SIM_DIR)/build.log; exit 1)
 
 dv-sim: $(SIM)

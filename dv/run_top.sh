@@ -1,12 +1,15 @@
 #!/usr/bin/env bash
-# Runs the top-level test list: builds both testbenches and every trace first, then the rows in
-# parallel. Usage: run_top.sh OUT_DIR [NAME...]. Closes with 'N passed, N failed'.
+# Runs the top-level test list: builds the testbenches and traces, and runs each row once its
+# testbench is built. Usage: run_top.sh OUT_DIR [NAME...]. Closes with 'N passed, N failed'. JOBS
+# job slots (nproc by default, or those of a calling make -j) are shared by the rows and by the
+# files of the builds, and OUT_DIR/times.txt holds the build and run times in seconds.
 # RUN_TARGET gives the make words that run one row (default: the Verilator testbench), and
 # BUILD_SIM=0 skips the Verilator build for a simulator that compiles as it runs. DV_OUT, when
 # set, holds the programs and traces that OUT_DIR would otherwise hold. ROW_TAG, when set, keeps
 # only the rows that carry that word among their knobs. COVERAGE=1 runs instrumented testbenches
 # that leave coverage.dat in every run folder.
 set -uo pipefail
+. "$(dirname "$0")/pool.sh"
 out=$(realpath -m "$1")
 shift
 list=dv/tests/list
@@ -46,23 +49,63 @@ if [ $# -gt 0 ]; then
 fi
 [ -n "$rows" ] || { echo "top: no test selected"; exit 1; }
 
-# Shared products first, one at a time
-for build in $( ((build_sim)) && awk '{ print $3 }' <<<"$rows" | sort -u); do
+# Both testbench builds, the traces and the rows are one make, so a row starts as soon as its build
+# and the traces are there, and every make below takes its jobs from the same slots. A row whose
+# build or trace failed fails.
+make_sim() {
+  local build=$1 start=$SECONDS
   # A parallel C++ build can trip over its own precompiled header; one clean retry covers it
-  make --no-print-directory -f dv/dv.mk dv-sim BUILD="$build" DV_OUT="$dvout" \
-    >"$out/sim-$build.log" 2>&1 ||
-    { rm -rf "$dvout/sim-$build$sim_suffix"; make --no-print-directory -f dv/dv.mk dv-sim BUILD="$build" DV_OUT="$dvout" \
-      >"$out/sim-$build.log" 2>&1; } ||
-    { tail -30 "$out/sim-$build.log"; echo "top: testbench build failed"; exit 1; }
-done
-for program in $(awk '{ print $2 }' <<<"$rows" | sort -u); do
-  make --no-print-directory -f dv/dv.mk "$dvout/progs/$program.trace" DV_OUT="$dvout" \
-    >"$out/trace-$program.log" 2>&1 || { tail -30 "$out/trace-$program.log"; echo "top: trace of $program failed"; exit 1; }
-done
+  make --no-print-directory -f dv/dv.mk dv-sim BUILD="$build" DV_OUT="$dvout" >"$out/sim-$build.log" 2>&1 ||
+    { rm -rf "$dvout/sim-$build$sim_suffix"
+      make --no-print-directory -f dv/dv.mk dv-sim BUILD="$build" DV_OUT="$dvout" >"$out/sim-$build.log" 2>&1; } ||
+    { tail -30 "$out/sim-$build.log"; echo "top: testbench build of $build failed"; return 1; }
+  echo "sim-$build $((SECONDS - start)) -" >"$out/times-sim-$build"
+}
 
-awk '{ print $1 }' <<<"$rows" | xargs -P "$jobs" -I{} sh -c \
-  "if timeout 900 make --no-print-directory -f dv/dv.mk $run_target TEST={} DV_OUT='$dvout' >'$out/{}.log' 2>&1; \
-   then echo 'PASS {}'; else echo 'FAIL {}'; fi" | sort >"$out/results.txt"
+# Traces of another run of this script on the same DV_OUT are waited for, not made again
+make_traces() {
+  local programs=("$@")
+  flock "$dvout/.traces.lock" make --no-print-directory -f dv/dv.mk DV_OUT="$dvout" \
+    "${programs[@]/#/$dvout/progs/}" >"$out/traces.log" 2>&1 ||
+    { tail -30 "$out/traces.log"; echo "top: traces failed"; return 1; }
+}
+
+run_row() {
+  local name=$1 build=$2 start=$SECONDS
+  if ((build_sim)) && [ ! -s "$out/times-sim-$build" ]; then
+    echo "FAIL $name (testbench build of $build failed, see $out/sim-$build.log)" >"$out/$name.result"
+  elif [ ! -e "$out/traces.done" ]; then
+    echo "FAIL $name (traces failed, see $out/traces.log)" >"$out/$name.result"
+  elif timeout 900 make --no-print-directory -f dv/dv.mk $run_target TEST="$name" DV_OUT="$dvout" \
+      >"$out/$name.log" 2>&1; then
+    echo "PASS $name" >"$out/$name.result"
+  else
+    echo "FAIL $name" >"$out/$name.result"
+  fi
+  echo "$name - $((SECONDS - start))" >"$out/times-$name"
+}
+export -f make_sim make_traces run_row
+export out dvout sim_suffix build_sim run_target
+
+rm -f "$out"/times-* "$out"/*.result "$out/traces.done"
+programs=$(awk '{ print $2 ".trace" }' <<<"$rows" | sort -u)
+builds=$( ((build_sim)) && awk '{ print $3 }' <<<"$rows" | sort -u)
+{
+  echo "SHELL := /bin/bash"
+  echo "all: $(awk '{ printf " row-%s", $1 }' <<<"$rows")"
+  echo "traces: ; +@make_traces $(echo $programs) && touch $out/traces.done || true"
+  for build in $builds; do
+    echo "sim-$build: ; +@make_sim $build || true"
+  done
+  while read -r name program build; do
+    echo "row-$name: traces $( ((build_sim)) && echo "sim-$build") ; +@run_row $name $build"
+  done <<<"$rows"
+} >"$out/top.mk"
+run_make "$jobs" "$out/top.mk"
+for name in $(awk '{ print $1 }' <<<"$rows"); do
+  cat "$out/$name.result" 2>/dev/null || echo "FAIL $name (no result)"
+done | sort >"$out/results.txt"
+cat "$out"/times-* >"$out/times.txt" 2>/dev/null
 
 # A row tagged +known_issue fails for a reason in the known-issues list; it is reported as KNOWN and
 # does not fail the run, and a pass is reported so that the tag can be removed
