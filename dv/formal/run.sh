@@ -1,8 +1,10 @@
 #!/usr/bin/env bash
 # Runs the proofs of dv/formal/proofs.list and prints every property's result and depth.
 # Usage: run.sh OUT_DIR [NAME...]. Without names it runs the rows marked for make formal. It fails
-# unless every property of every proof run has passed.
+# unless every property of every proof run has passed. JOBS proofs (two by default, or the job
+# slots of a calling make -j) run side by side.
 set -uo pipefail
+. "$(dirname "$0")/../pool.sh"
 out=$1
 shift
 list=dv/formal/proofs.list
@@ -37,7 +39,9 @@ grep -vE '^\s*(#|$)' "$list" | while read -r name sby task harness default; do
   echo "$name $sby $task $harness"
 done >"$out/jobs.txt"
 
-xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" '"$out" <"$out/jobs.txt"
+while read -r name sby task harness; do
+  printf 'run_one %q %q %q %q %q\n' "$name" "$sby" "$task" "$harness" "$out"
+done <"$out/jobs.txt" | run_pool "$jobs" "$out/pool"
 
 : >"$out/results.txt"
 while read -r name _; do

@@ -2,6 +2,7 @@
 # Builds and runs the benches of dv/formal/benches.list under Verilator, where the concurrent
 # forms of the proof properties are checked. Usage: run_sim.sh OUT_DIR [SEED].
 set -uo pipefail
+. "$(dirname "$0")/../pool.sh"
 out=$1
 seed=${2:-1}
 list=dv/formal/benches.list
@@ -29,9 +30,9 @@ run_one() {
 }
 export -f run_one
 
-grep -vE '^\s*(#|$)' "$list" |
-  xargs -P "${JOBS:-2}" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" '"$out $seed" |
-  tee "$out/results.txt"
+grep -vE '^\s*(#|$)' "$list" | while read -r name top params flist; do
+  printf 'run_one %q %q %q %q %q %q\n' "$name" "$top" "$params" "$flist" "$out" "$seed"
+done | run_pool "${JOBS:-2}" "$out/pool" | tee "$out/results.txt"
 
 passed=$(grep -c '^PASS' "$out/results.txt")
 failed=$(grep -c '^FAIL' "$out/results.txt")

@@ -2,12 +2,14 @@
 # Apply rows of the mutant table to copies of the work tree and run the test that each row names.
 # Usage: run.sh [--ci] [ID...]   (every row when no ID is given; --ci skips rows whose file is not
 # in rtl/ yet). A test is a row of dv/unit/tests.list, run by dv/run_unit.sh, or else a row of
-# dv/tests/list, run through dv/dv.mk. JOBS rows run side by side (nproc by default), each on its
-# own copy of the tree. Exits non-zero when a row survives without a waiver.
+# dv/tests/list, run through dv/dv.mk. JOBS rows run side by side (nproc by default, or the job
+# slots of a calling make -j), each on its own copy of the tree. Exits non-zero when a row survives
+# without a waiver.
 set -uo pipefail
 
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
+. "$root/dv/pool.sh"
 table=${MUTANT_TABLE:-$here/table.tsv}
 out=$(realpath -m "${MUTANT_OUT:-$root/build/mutants}")
 jobs=${JOBS:-$(nproc)}
@@ -171,8 +173,7 @@ done > "$out/top-tests"
   while IFS=$'\t' read -r id _ _ _ _ _ test_name _; do
     is_unit_test "$test_name" && echo "1 $id" || echo "0 $id"
   done <<< "$rows"
-} | sort -s -k1,1n | cut -d' ' -f2 |
-  xargs -P "$jobs" -I{} bash -c 'run_job {}'
+} | sort -s -k1,1n | cut -d' ' -f2 | sed 's/^/run_job /' | run_pool "$jobs" "$out/pool"
 
 # A row is judged only against a baseline that passed
 declare -A tally
