@@ -12,7 +12,7 @@ BUILDS := large small
 SRAM_MODELS := dv/models/sram/sq_sram_model.sv $(filter-out dv/models/sram/sq_sram_model.sv,$(wildcard dv/models/sram/*.sv))
 LINT_WAIVERS := $(RTL_DIR)/lint/waivers.vlt
 
-.PHONY: all lint elab synth test unit top coverage formal mutants gate ref-mpki pnr
+.PHONY: all lint elab synth test test-summary unit top coverage formal mutants gate ref-mpki pnr ci
 all: lint elab test
 
 include tools/tools.mk
@@ -45,20 +45,23 @@ unit:
 top:
 	COVERAGE=$(COVERAGE) dv/run_top.sh $(BUILD_DIR)/dv
 
-# Unit tests, the top-level list under Verilator and its tagged rows under the team simulator
+# Unit tests, the top-level list under Verilator and its tagged rows under the team simulator. Under
+# make -j the three run side by side and share its job slots.
+TEST_RESULTS = $(BUILD_DIR)/unit/results.txt $(BUILD_DIR)/dv/results.txt $(BUILD_DIR)/dv-team/results.txt
 test:
-	@status=0; \
-	COVERAGE=$(COVERAGE) dv/run_unit.sh $(BUILD_DIR)/unit || status=1; \
-	COVERAGE=$(COVERAGE) dv/run_top.sh $(BUILD_DIR)/dv || status=1; \
-	$(MAKE) --no-print-directory tool-top-sim || status=1; \
-	results="$(BUILD_DIR)/unit/results.txt $(BUILD_DIR)/dv/results.txt $(BUILD_DIR)/dv-team/results.txt"; \
-	passed=$$(cat $$results | grep -c '^PASS'); \
-	failed=$$(cat $$results | grep -c '^FAIL'); \
-	known=$$(cat $$results | grep -c '^KNOWN'); \
-	echo "measured targets:"; cat $(BUILD_DIR)/dv/measures.txt; \
-	grep -h '^KNOWN' $$results || true; \
-	echo "$$passed passed, $$failed failed, $$known known to fail"; \
+	@$(MAKE) --no-print-directory -k unit top tool-top-sim; status=$$?; \
+	$(MAKE) --no-print-directory test-summary || status=1; \
 	exit $$status
+
+test-summary:
+	@for results in $(TEST_RESULTS); do \
+	    test -s $$results || { echo "FAIL no results in $$results"; exit 1; }; done; \
+	passed=$$(cat $(TEST_RESULTS) | grep -c '^PASS'); \
+	failed=$$(cat $(TEST_RESULTS) | grep -c '^FAIL'); \
+	known=$$(cat $(TEST_RESULTS) | grep -c '^KNOWN'); \
+	echo "measured targets:"; cat $(BUILD_DIR)/dv/measures.txt; \
+	grep -h '^KNOWN' $(TEST_RESULTS) || true; \
+	echo "$$passed passed, $$failed failed, $$known known to fail"
 
 # Line and branch coverage of rtl/ and the corner cases, from the runs of make test. Below the
 # target is reported, while missing data, a failed row or an unreadable report fails.
@@ -95,3 +98,24 @@ ref-mpki:
 	    > $(BUILD_DIR)/ref-build.log 2>&1 || (tail -20 $(BUILD_DIR)/ref-build.log; exit 1)
 	$(BUILD_DIR)/ref/Vtb_ref_trace +traces=$(subst $(REF_SPACE),$(REF_COMMA),$(REF_TRACES)) \
 	    +timings=$(subst $(REF_SPACE),$(REF_COMMA),$(strip $(REF_TIMINGS))) | grep '^REF-'
+
+# CI: every stage at once under make -j, with its output printed whole when it ends and its wall
+# time and exit status in $(CI_DIR)/STAGE.time. The coverage report waits for the tests, and the
+# mutants, which run on copies of the tree, wait for the tests to pass.
+CI_DIR = $(BUILD_DIR)/ci
+CI_STAGES := top unit team formal lint elab coverage mutants
+ci-stage = +@mkdir -p $(CI_DIR); start=$$(date +%s); { $(2); } > $(CI_DIR)/$(1).log 2>&1; status=$$?; \
+	echo "$(1) $$(( $$(date +%s) - start )) $$status" > $(CI_DIR)/$(1).time; cat $(CI_DIR)/$(1).log
+ci-passed = grep -qx '$(1) [0-9]* 0' $(CI_DIR)/$(1).time
+
+.PHONY: $(CI_STAGES:%=ci-%)
+ci: $(CI_STAGES:%=ci-%)
+ci-lint ci-elab ci-unit ci-top ci-formal:
+	$(call ci-stage,$(@:ci-%=%),$(MAKE) --no-print-directory $(@:ci-%=%))
+ci-team:
+	$(call ci-stage,team,$(MAKE) --no-print-directory tool-top-sim)
+ci-coverage: ci-unit ci-top
+	$(call ci-stage,coverage,$(MAKE) --no-print-directory coverage)
+ci-mutants: ci-unit ci-top ci-team
+	$(call ci-stage,mutants,if $(call ci-passed,unit) && $(call ci-passed,top) && $(call ci-passed,team); \
+	    then $(MAKE) --no-print-directory mutants; else echo "mutants: not run because the tests failed"; false; fi)
