@@ -51,6 +51,8 @@ VFLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style --
     --x-initial unique --top-module tb $(SIM_DEFINES) $(if $(COV_SCOPE),--coverage-line $(COV_SCOPE),)
 # The C++ build is a make of its own, which takes its jobs from a calling make -j, or else JOBS
 SIM_MAKE_JOBS = $(if $(findstring --jobserver-auth=,$(MAKEFLAGS)),,-j $(JOBS))
+# The unit benches' levels: they halve the compile time of -Os, and the rows run as fast
+SIM_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 TB_SOURCES := $(shell sed -e 's|^|$(DV_ROOT)/|' $(DV_ROOT)/dv/tb.f)
 MODEL_SOURCES := $(wildcard $(DV_ROOT)/dv/models/sram/*.sv)
 RTL_SOURCES = $(shell sed -e '/^\s*$$/d' -e '/^\s*\(#\|\/\/\)/d' -e 's|^\([^/+-]\)|$(dir $(RTL_F))\1|' $(RTL_F))
@@ -87,7 +89,7 @@ $(SIM): $(TB_SOURCES) $(MODEL_SOURCES) $(RTL_F) $(RTL_SOURCES) $(COV_SCOPE)
 	@mkdir -p $(SIM_DIR)
 	{ $(VERILATOR) $(VFLAGS) -Mdir $(SIM_DIR) -o Vtb $(filter %sq_pkg.sv,$(RTL_SOURCES)) \
 	    $(MODEL_SOURCES) $(TB_SOURCES) $(filter-out %sq_pkg.sv,$(RTL_SOURCES)) && \
-	    $(MAKE) --no-print-directory -C $(SIM_DIR) -f Vtb.mk $(SIM_MAKE_JOBS); } > $(SIM_DIR)/build.log 2>&1 \
+	    $(MAKE) --no-print-directory -C $(SIM_DIR) -f Vtb.mk $(SIM_MAKE_JOBS) $(SIM_OPT); } > $(SIM_DIR)/build.log 2>&1 \
 	    || (tail -40 $(SIM_DIR)/build.log; exit 1)
 
 dv-sim: $(SIM)
