@@ -246,7 +246,9 @@ small.
 
 The tests need Verilator, slang, the riscv64 bare-metal gcc (Debian's `gcc-riscv64-unknown-elf`)
 and Spike, which comes from PyPI's `spike` package and is installed into a virtual environment under
-`build/` by the test rules. `.ci/run` installs what is missing and runs the checks.
+`build/` by the test rules. `.ci/run` installs what is missing, with a compiler cache (Debian's
+`ccache`) that keeps the Verilator runtime from being compiled again for every testbench, and runs
+the checks.
 
 ```
 make lint     # Verilator -Wall and slang on both builds
@@ -261,9 +263,29 @@ make gate     # both builds synthesized, one top-level row each on the netlist, 
 make pnr      # layout of both builds at both corners, report check, equivalence with the RTL
 ```
 
-`.ci/run` runs the first six. `make synth`, `make gate` and `make pnr` run outside CI. The layout
-of this RTL took 33 minutes for the small build on two threads and 41 for the large on four, and the
-equivalence checks 11 and 13 minutes, on a machine busy with other runs.
+`.ci/run` runs the first six at once, as `make -j ci` with one job slot per core. The test
+scripts, the proofs and the mutants take their jobs from these slots, and so does every C++ compile
+below them, so a large testbench compiles its files side by side as slots come free and nothing
+runs more jobs than the machine has cores. The unit benches with the most source start first, a
+top-level row starts as soon as its testbench and the traces are built, the coverage report waits
+for the tests, and the mutants wait until the tests have passed. The log ends with each stage's
+wall time and the ten slowest rows with their build and run times. The stages overlap, so their
+times do not add up.
+
+This layout has not yet been timed in a whole CI run. Its stages were timed separately at three job
+slots (`JOBS=3`), on a machine that other jobs kept at a load of 10 to 25 on its eight cores.
+The unit stage took 38 minutes and 67 minutes of processor time, of which each loop unit bench took
+24 minutes to build, 8 of them in Verilator's translation before any C++ compile. The large
+instrumented testbench built in 5 minutes on 7 minutes of processor time, against 35 minutes and
+16 before at `-Os` in three C++ groups. Lint took 2 minutes, elaboration 13 seconds and the update
+queue's eight proofs 214 seconds. A top-level row took 13 seconds of processor time on average over
+seven sampled rows (1 to 34), and a row under the team simulator about 37. From these figures we
+estimate a whole run on an idle eight-core machine at about 33 minutes: about 20 for the tests,
+proofs and coverage side by side, then about 13 for the mutants.
+
+`make synth`, `make gate` and `make pnr` run outside CI. The layout of this RTL took 33 minutes for
+the small build on two threads and 41 for the large on four, and the equivalence checks 11 and 13
+minutes, on a machine busy with other runs.
 
 `make test` closes with one line, `N passed, N failed, N known to fail`. Every top-level row checks
 the delivered stream against the ISA simulator's trace, the return stack and history against the
