@@ -162,18 +162,36 @@ for test_name in $(cut -f7 <<< "$rows" | sort -u); do
   awk -v name="$test_name" '$1 == name { print $1, ($3 == "" ? "large" : $3); exit }' "$root/dv/tests/list"
 done > "$out/top-tests"
 
-# Baselines and rows in one pool, top-level tests first because they build longest
+# Baselines and rows in one make, top-level tests first because they build longest. A row waits
+# for its baseline, so that the compiler cache gives it every file that its fault leaves alone.
 {
+  echo "SHELL := /bin/bash"
+  jobs_list=""
   for build in $(awk '{ print $2 }' "$out/top-tests" | sort -u); do
-    echo "0 basetop:$build"
-  done
-  for test_name in $(cut -f7 <<< "$rows" | sort -u); do
-    is_unit_test "$test_name" && echo "1 base:$test_name"
+    echo "basetop-$build: ; +@run_job basetop:$build || true"
+    jobs_list="$jobs_list basetop-$build"
   done
   while IFS=$'\t' read -r id _ _ _ _ _ test_name _; do
-    is_unit_test "$test_name" && echo "1 $id" || echo "0 $id"
+    is_unit_test "$test_name" && continue
+    build=$(awk -v name="$test_name" '$1 == name { print $2 }' "$out/top-tests")
+    echo "$id: ${build:+basetop-$build} ; +@run_job $id || true"
+    jobs_list="$jobs_list $id"
   done <<< "$rows"
-} | sort -s -k1,1n | cut -d' ' -f2 | sed 's/^/run_job /' | run_pool "$jobs" "$out/pool"
+  for test_name in $(cut -f7 <<< "$rows" | sort -u); do
+    is_unit_test "$test_name" || continue
+    echo "base-$test_name: ; +@run_job base:$test_name || true"
+    jobs_list="$jobs_list base-$test_name"
+  done
+  while IFS=$'\t' read -r id _ _ _ _ _ test_name _; do
+    is_unit_test "$test_name" || continue
+    echo "$id: base-$test_name ; +@run_job $id || true"
+    jobs_list="$jobs_list $id"
+  done <<< "$rows"
+  echo ".PHONY: all$jobs_list"
+  echo "all:$jobs_list"
+  echo ".DEFAULT_GOAL := all"
+} > "$out/jobs.mk"
+run_make "$jobs" "$out/jobs.mk"
 
 # A row is judged only against a baseline that passed
 declare -A tally
