@@ -273,15 +273,19 @@ wall time and the ten slowest rows with their build and run times. The stages ov
 times do not add up.
 
 This layout has not yet been timed in a whole CI run. Its stages were timed separately at three job
-slots (`JOBS=3`), on a machine that other jobs kept at a load of 10 to 25 on its eight cores.
-The unit stage took 38 minutes and 67 minutes of processor time, of which each loop unit bench took
-24 minutes to build, 8 of them in Verilator's translation before any C++ compile. The large
-instrumented testbench built in 5 minutes on 7 minutes of processor time, against 35 minutes and
-16 before at `-Os` in three C++ groups. Lint took 2 minutes, elaboration 13 seconds and the update
-queue's eight proofs 214 seconds. A top-level row took 13 seconds of processor time on average over
-seven sampled rows (1 to 34), and a row under the team simulator about 37. From these figures we
-estimate a whole run on an idle eight-core machine at about 33 minutes: about 20 for the tests,
-proofs and coverage side by side, then about 13 for the mutants.
+slots (`JOBS=3`), on a machine that other jobs kept at a load of 10 to 25 on its eight cores. The
+unit stage took 17 minutes on 41 minutes of processor time. Before the loop unit testbench's rework
+it took 38 minutes on 67, because each loop unit bench took 24 minutes to build, 8 of them in
+Verilator's translation. It now builds in about a minute. With the scripts that ran before this
+layout, the first ten benches to finish took 35 minutes. The large instrumented testbench built in 5
+minutes on 7 minutes of processor time, against 35 minutes on 16 before at `-Os` in three C++
+groups. Lint took 2 minutes, elaboration 13 seconds and the update queue's eight proofs 214 seconds.
+A top-level row took 13 seconds of processor time on average over seven sampled rows (1 to 34), and
+a row under the team simulator about 37. Two mutant rows with their baselines took 7 minutes, each
+row a third to a half of its baseline's time, because the compiler cache gives it every file that
+its fault leaves alone. From these figures we estimate a whole run on an idle eight-core machine at
+about 26 minutes: about 18 for the tests, proofs and coverage side by side, then about 7 for the
+mutants.
 
 `make synth`, `make gate` and `make pnr` run outside CI. The layout of this RTL took 33 minutes for
 the small build on two threads and 41 for the large on four, and the equivalence checks 11 and 13
