@@ -70,23 +70,27 @@ Each of the targets below has had two rounds of work or more.
   base, updated at once, still mispredicts 44 times against a limit of 40.6 in the small build
   (44.8 large). The alternatives studied in the reference model are listed in the specification's
   direction-predictor section.
-- Setup at the slow corner in the large build's layout (``make pnr``) is missed by 180.2 ps on this
-  RTL (WC; BC +499.6 ps, hold +49.8 and +53.5 ps, 0 unrouted nets, 0 router DRC markers). The small
-  build passes (setup +159.5 and +564.6 ps, hold +65.3 and +48.4 ps). The worst path runs from the
-  FTQ's retire pointer through the loop predictor's commit training (the freeing of an entry by an
-  exit) into its list of recently advanced entries (``u_bpu.u_loop.recent_q``), which drops an entry
-  freed in the same cycle. ``make synth`` gave the same path as the latest of the synthesis
-  estimate (+3 ps). Leaving freed entries out where the checkpoint picks its candidates, instead
-  of clearing them in the list, would take the training off that path. This has not been done, and
-  it is the only layout of this RTL. The path of the previous RTL, from a BTB bank's row select
-  through the tag compare into the loop predictor's binding (-15.4 ps, the best figure of three
-  layouts), is gone: the loop predictor now matches the packet by the S1 PC alone and binds in S2
-  from registered halfword results, and the static timer of ``make synth`` finds no path from a
-  BTB macro to a loop predictor flop. The port delays count from the clock at the first valid flop
-  of the micro-op queue's head row, which arrived within 2 ps of the median of our flops' arrivals
-  at both corners in an earlier layout. The tree reaches the SRAM macros up to 350 ps before the
-  flops, so an input path into an SRAM address loses that much against a path into a flop, which
-  is the real skew between our neighbours' flops and our macros.
+- Setup at the slow corner in the large build's layout (``make pnr``) is missed by 170.8 ps on this
+  RTL (WC, 1,116 failing endpoints, total -72.3 ns; BC +597.5 ps, hold +61.3 and +51.8 ps, 0
+  unrouted nets, 0 router DRC markers). The best figure is -47.3 ps (128 endpoints), from the
+  layout of the RTL before the restore of resynced loop entries, which changed only the loop
+  predictor. The small build passes (setup +198.3 and +613.8 ps, hold +49.8 and +45.9 ps). Every
+  failing path that we listed by endpoint group starts at an input port, nearly all at the
+  back-end redirect's valid (``redirect_valid_i``), whose input delay is 800 ps: into the address
+  pins of the indirect, TAGE and corrector SRAM macros (-170.8, -161.3 and -153.2 ps), into S2's
+  mismatch flop through the loop predictor's S1 direction, which includes the S2 advance that a
+  redirect cancels (-160.9 ps), and into S2's metadata (-93.3 ps). The fence.i input reaches the
+  micro-op cache's macro addresses (-104.4 ps). The port delays count from the clock at the first
+  valid flop of the micro-op queue's head row, which arrived within 2 ps of the median of our
+  flops' arrivals at both corners in an earlier layout, and the tree reaches the SRAM macros up to
+  400 ps before the flops, so an input path into a macro address loses that much against a path
+  into a flop. That is the real skew between our neighbours' flops and our macros. The path of the previous RTL, from the FTQ's retire pointer through the
+  loop predictor's commit training into its recent list (-180.2 ps), is gone (design review R51).
+  Two layouts of the loop predictor's closure did not meet setup, so the miss is listed here. The
+  next step is to take the redirect's valid off these paths: the S1 loop direction can include the
+  S2 advance whether or not a redirect cancels it, because such a redirect squashes S1 as well,
+  and the predictor arrays can choose their read address before the redirect's valid selects
+  among the choices.
 - ``.ci/run`` took 46 minutes in a clean clone of this RTL with an empty HOME, against the half hour
   that CI aims at, on a machine that ran another test run at the same time. CI now runs its stages
   at once in one set of job slots, one per core, compiles the files of each testbench side by side,
@@ -101,17 +105,18 @@ Each of the targets below has had two rounds of work or more.
   in the small build; the design uses 1,537 bits plus 49 for S2's return-stack action. The build's
   total stays under its 24 Kbit limit.
 
-- The loop predictor and the statistical corrector add 2,919 flops to the large build (loop
-  predictor 2,177, corrector 378, the six counters of the register block 290, BPU and FTQ
+- The loop predictor and the statistical corrector add 2,983 flops to the large build (loop
+  predictor 2,241, corrector 378, the six counters of the register block 290, BPU and FTQ
   registers 74) against the cap of 3,072 and the allowance of 2,949 + 256 = 3,205 that the
-  checkpoint of two entries was given, and 1,772 to the small build (loop predictor 1,055,
+  checkpoint of two entries was given, and 1,804 to the small build (loop predictor 1,087,
   corrector 354, register block 290, BPU and FTQ 79, the rest 6 fewer) against 2,048 and
   1,768 + 160 = 1,928. The loop and corrector figures are the unit split of ``make synth`` of this
-  RTL, and the other terms the differences measured against the RTL of release 1.0 before this
-  round. The S2 binding and the checkpoint of two entries took 34 flops off the large build's
-  figure and left the small build's unchanged: the halfword results registered for S2 (144 and 64
-  bits) replace the loop metadata in S2's register and the ``since`` counts of the entries, and
-  the FTQ's parked metadata grew by 30 bits. The corrector's four more flops are the age order of
+  RTL, and the other terms the differences measured against the RTL of release 1.0. The S2
+  binding and the checkpoint of two entries took 34 flops off the large build's figure and left
+  the small build's unchanged: the halfword results registered for S2 (144 and 64 bits) replace
+  the loop metadata in S2's register and the ``since`` counts of the entries, and the FTQ's parked
+  metadata grew by 30 bits. The mask of freed and allocated entries for the recent list and the
+  ``clean`` bits add one flop per entry each (64 and 32). The corrector's four more flops are the age order of
   its two update queues. The corrector's update queues hold two entries, not four, to stay inside
   the cap.
 
@@ -170,11 +175,12 @@ Weaknesses
   takes one to three minutes, and the queue's other proofs run at four entries. At four the bound is
   checked only in simulation, by its concurrent form in the benches of ``make formal`` and by the
   looser latency check of the queue's unit tests.
-- The synthesis estimate of setup slack is +3 ps in the large build and +14 ps in the small one
-  (``make synth``), against +144.9 and +102.2 ps in the static timing of the same netlists. The
-  estimate's worst path in the large build is the path from the FTQ's retire pointer into the loop
-  predictor's recent list that misses in the large build's layout, and in the small build it runs
-  from the redirect port into S2's mismatch register.
+- The synthesis estimate of setup slack is +8 ps in the large build and +54 ps in the small one
+  (``make synth``), against +158.1 and +131.3 ps in the static timing of the same netlists. The
+  estimate's worst path runs from the F1 block register into the micro-op queue's count in the
+  large build, and from the FTQ's retire pointer into a loop entry in the small one. Neither is
+  among the failing paths of the large build's layout, which all start at input ports, so the
+  estimate does not rank the layout's paths.
 - Timing before layout comes from the synthesis estimate and from the static timing of the
   synthesized netlist with an ideal clock and ideal wires (``make synth``). That netlist has pins
   over the 320 ps slew limit on nets to SRAM macro pins and on the reset, which layout repairs.

@@ -39,7 +39,8 @@ cycle (four in the small build) to the back end.
 - A loop predictor of 32 entries (16 small) in flops, tagged by each branch's own address, matched
   in S1 by the PC alone and bound to BTB slots in S2. Its speculative trip counts advance in S2,
   are put back at a redirect from per-block checkpoints of the two most recently advanced entries
-  and resync at a marker block's commit, behind a usefulness counter. Beside it, a statistical
+  (also an entry saved out of sync that has resynced since, from its committed count) and resync
+  at a marker block's commit, behind a usefulness counter. Beside it, a statistical
   corrector of four banked SRAM tables of 6-bit counters that inverts TAGE's direction when their
   sum disagrees strongly, with every sum and threshold compare formed before TAGE's result selects
   among them.
