@@ -86,17 +86,17 @@ Figures come from the `MEASURE` lines of `make test`, from `make synth`, `make p
 
 | figure | large | small | limit | measured by |
 |---|---|---|---|---|
-| flops outside SRAM macros | 32.8 Kbit (33,573 bits) | 19.6 Kbit (20,026 bits) | 48 / 24 Kbit | `make synth` |
-| flops that the loop predictor and corrector add | 2,919 bits | 1,772 bits | 3,072 / 2,048 bits | `make synth` |
+| flops outside SRAM macros | 32.9 Kbit (33,638 bits) | 19.6 Kbit (20,058 bits) | 48 / 24 Kbit | `make synth` |
+| flops that the loop predictor and corrector add | 2,983 bits | 1,804 bits | 3,072 / 2,048 bits | `make synth` |
 | SRAM macros from synthesis: count, area | 502, 59,396.7 µm² | 290, 26,427.8 µm² | none | `make synth` |
-| standard-cell area from synthesis | 35,179.0 µm² | 19,635.2 µm² | none | `make synth` |
-| setup slack at 2.5 ns, slow corner (synthesis estimate) | +3 ps | +14 ps | 0 | `make synth` |
-| setup slack at 2.5 ns, slow corner (static timing of the synthesized netlist, ideal clock and wires) | +144.9 ps | +102.2 ps | 0 | `make synth` |
-| layout, whole build: worst setup slack WC / BC | -180.2 / +499.6 ps | +159.5 / +564.6 ps | 0 | `make pnr` |
-| layout: worst hold slack WC / BC | +49.8 / +53.5 ps | +65.3 / +48.4 ps | 0 | `make pnr` |
+| standard-cell area from synthesis | 35,557.0 µm² | 19,960.6 µm² | none | `make synth` |
+| setup slack at 2.5 ns, slow corner (synthesis estimate) | +8 ps | +54 ps | 0 | `make synth` |
+| setup slack at 2.5 ns, slow corner (static timing of the synthesized netlist, ideal clock and wires) | +158.1 ps | +131.3 ps | 0 | `make synth` |
+| layout, whole build: worst setup slack WC / BC | -170.8 / +597.5 ps | +198.3 / +613.8 ps | 0 | `make pnr` |
+| layout: worst hold slack WC / BC | +61.3 / +51.8 ps | +49.8 / +45.9 ps | 0 | `make pnr` |
 | layout: unrouted nets, router DRC violations | 0, 0 | 0, 0 | 0 | `make pnr` |
-| layout: design area, cells after routing | 105,610 µm², 336,738 | 51,589 µm², 185,829 | none | `make pnr` |
-| layout: macro footprint, standard-cell area after repair and clock tree | 63,899.0 µm², 40,637.1 µm² | 28,494.5 µm², 22,598.9 µm² | none | `make pnr` |
+| layout: design area, cells after routing | 106,062 µm², 347,165 | 51,712 µm², 188,935 | none | `make pnr` |
+| layout: macro footprint, standard-cell area after repair and clock tree | 63,899.0 µm², 41,405.9 µm² | 28,494.5 µm², 22,849.3 µm² | none | `make pnr` |
 | routed netlist equal to the RTL | proved | proved | proved | `make pnr` |
 | gate-level test from X, `uop_falsehit` rows | pass, 13,331 cycles | pass, 5,548 cycles | pass | `make gate` |
 | redirect penalty on a micro-op cache hit, `penalty` rows (min, median, max) | 4, 4, 4 | 4, 4, 4 | 4 | `make test` |
@@ -145,43 +145,45 @@ which then holds the buffers of timing repair and of the clock tree (the results
 
 | unit | large: standard-cell area, flops | small: standard-cell area, flops |
 |---|---|---|
-| `u_bpu` | 683.8 µm², 994 | 625.3 µm², 806 |
-| `u_bpu.u_bim` | 769.5 µm², 713 | 481.6 µm², 442 |
-| `u_bpu.u_btb` | 1,110.1 µm², 442 | 707.7 µm², 399 |
-| `u_bpu.u_hist` | 2,705.7 µm², 1,232 | 593.8 µm², 392 |
-| `u_bpu.u_ind` | 701.4 µm², 612 | 692.6 µm², 597 |
-| `u_bpu.u_loop` | 3,574.9 µm², 2,177 | 1,718.9 µm², 1,055 |
-| `u_bpu.u_ras` | 1,136.9 µm², 1,515 | 579.0 µm², 761 |
-| `u_bpu.u_sc` | 650.2 µm², 378 | 628.5 µm², 354 |
-| `u_bpu.u_tage` | 2,135.6 µm², 1,453 | 1,449.9 µm², 967 |
-| `u_bpu.u_ubtb` | 1,977.8 µm², 2,565 | 812.6 µm², 996 |
-| `u_decode` | 612.2 µm², 379 | 265.9 µm², 188 |
-| `u_f2_reg` | 233.7 µm², 435 | 169.0 µm², 307 |
-| `u_fetch` | 227.7 µm², 322 | 222.4 µm², 322 |
-| `u_fetch.u_icache` | 1,610.4 µm², 1,419 | 1,004.7 µm², 898 |
-| `u_fetch.u_itlb` | 2,055.7 µm², 3,478 | 1,056.4 µm², 1,781 |
-| `u_fetch.u_uopc` | 3,176.7 µm², 3,320 | 1,857.9 µm², 2,065 |
-| `u_ftq` | 5,780.1 µm², 7,045 | 3,819.5 µm², 4,593 |
-| `u_ifu` | 113.4 µm², 62 | 101.3 µm², 62 |
-| `u_pd_align` | 2.7 µm², 0 | 1.3 µm², 0 |
-| `u_pd_align.u_align` | 697.2 µm², 298 | 284.1 µm², 162 |
-| `u_pd_align.u_predecode` | 746.5 µm², 141 | 416.1 µm², 143 |
-| `u_regs` | 682.0 µm², 878 | 710.6 µm², 878 |
-| `u_uopq` | 3,718.0 µm², 3,731 | 1,717.0 µm², 1,883 |
-| `top` | 3.3 µm², 0 | 3.3 µm², 0 |
-| total of the per-unit run | 35,105.5 µm², 33,589 | 19,919.4 µm², 20,051 |
-| flat run (results table) | 35,179.0 µm², 33,573 | 19,635.2 µm², 20,026 |
+| `u_bpu` | 690.9 µm², 994 | 627.6 µm², 806 |
+| `u_bpu.u_bim` | 766.5 µm², 713 | 481.1 µm², 442 |
+| `u_bpu.u_btb` | 1,113.0 µm², 442 | 703.0 µm², 399 |
+| `u_bpu.u_hist` | 2,725.2 µm², 1,232 | 588.0 µm², 392 |
+| `u_bpu.u_ind` | 702.4 µm², 612 | 690.8 µm², 597 |
+| `u_bpu.u_loop` | 4,401.6 µm², 2,241 | 1,981.3 µm², 1,087 |
+| `u_bpu.u_ras` | 1,129.3 µm², 1,515 | 577.5 µm², 761 |
+| `u_bpu.u_sc` | 649.8 µm², 378 | 632.7 µm², 354 |
+| `u_bpu.u_tage` | 2,135.6 µm², 1,453 | 1,442.4 µm², 967 |
+| `u_bpu.u_ubtb` | 1,977.3 µm², 2,565 | 811.5 µm², 996 |
+| `u_decode` | 611.5 µm², 379 | 265.7 µm², 188 |
+| `u_f2_reg` | 231.2 µm², 435 | 168.2 µm², 307 |
+| `u_fetch` | 220.4 µm², 322 | 220.6 µm², 322 |
+| `u_fetch.u_icache` | 1,598.2 µm², 1,419 | 1,011.7 µm², 898 |
+| `u_fetch.u_itlb` | 2,052.4 µm², 3,478 | 1,057.7 µm², 1,781 |
+| `u_fetch.u_uopc` | 3,202.7 µm², 3,320 | 1,837.4 µm², 2,065 |
+| `u_ftq` | 5,744.5 µm², 7,045 | 3,835.5 µm², 4,593 |
+| `u_ifu` | 115.9 µm², 62 | 97.0 µm², 62 |
+| `u_pd_align` | 2.9 µm², 0 | 0.6 µm², 0 |
+| `u_pd_align.u_align` | 698.3 µm², 298 | 286.7 µm², 162 |
+| `u_pd_align.u_predecode` | 718.6 µm², 141 | 408.8 µm², 143 |
+| `u_regs` | 696.9 µm², 878 | 693.1 µm², 878 |
+| `u_uopq` | 3,731.9 µm², 3,731 | 1,707.4 µm², 1,883 |
+| `top` | 3.5 µm², 0 | 3.3 µm², 0 |
+| total of the per-unit run | 35,920.5 µm², 33,653 | 20,129.6 µm², 20,083 |
+| flat run (results table) | 35,557.0 µm², 33,638 | 19,960.6 µm², 20,058 |
 
 The micro-op queue's body is now banked by lane and written and read through rotations by its
-tail and head pointers, with no per-entry compaction. The update queues keep their entries in
-their slots, ordered by age, and build one next state. Per unit, before and after these changes
-(`make synth` of the RTL before them and of this RTL, both split by the per-unit run):
+tail and head pointers, with no per-entry compaction, and its rotation is written once as a small
+module. The update queues keep their entries in their slots, ordered by age, and build one next
+state. Per unit, before and after these changes (`make synth` of the RTL before them and of this
+RTL, both split by the per-unit run; the flat run's total also holds this RTL's loop predictor
+changes):
 
 | unit | large: before, after | small: before, after |
 |---|---|---|
-| `u_uopq` | 8,963.1, 3,718.0 µm² | 2,621.6, 1,717.0 µm² |
-| `u_bpu.u_tage` | 4,080.8, 2,135.6 µm² | 2,553.7, 1,449.9 µm² |
-| standard cells of the flat run | 43,865.7, 35,179.0 µm² | 22,820.3, 19,635.2 µm² |
+| `u_uopq` | 8,963.1, 3,731.9 µm² | 2,621.6, 1,707.4 µm² |
+| `u_bpu.u_tage` | 4,080.8, 2,135.6 µm² | 2,553.7, 1,442.4 µm² |
+| standard cells of the flat run | 43,865.7, 35,557.0 µm² | 22,820.3, 19,960.6 µm² |
 
 With the report that gave each cell of the flat netlist to the unit that reads most of its outputs,
 the micro-op queue had 11,193.1 µm² of the large build's 43,865.7 µm² before the change.
