@@ -74,10 +74,11 @@ addition of the requirements, a loop predictor and a statistical corrector besid
 builds too, and accuracy is scored at the design's update timing against a reference model that
 forms its blocks by the specification's rules (below). No data corruption or hang is known.
 `doc/known_issues.rst` lists what is still missed or open. The main items are setup at the slow
-corner in the large build's layout, missed by 180.2 ps on a path from the FTQ's retire pointer into
-the loop predictor's list of recent entries, the random case of the loop predictor's unit test,
-conditional MPKI within 5 % of the reference model on `threebr`, 0.7 times the gshare on `threebr`
-and `bankloop` (which the reference model misses too), and delivery on `uop_quiet`.
+corner in the large build's layout, missed by 170.8 ps on this RTL (best figure -47.3 ps) on paths
+from the back-end redirect's valid input into the predictor arrays' SRAM addresses and S2's
+mismatch flop, conditional MPKI within 5 % of the reference model on `dispatch_nolpsc` (a
+bank-conflict delay that the model leaves out), 0.7 times the gshare on `threebr` and `bankloop`
+(which the reference model misses too), and delivery on `uop_quiet`.
 
 ## Measured results
 
@@ -208,36 +209,36 @@ predictor, the corrector or both turned off.
 | `recurse` | 1.80, 1.75, 3.11, 1.62 | 1.82 | 1.79, 1.79, 3.02, 1.75 | yes |
 | `databranch` | 25.56, 25.86, 58.58, 23.41 | 29.57 | 35.55, 34.44, 63.69, 30.68 | no (random data) |
 | `twosite` | 0.161, 0.161, 0.537, 0.075 | 0.161 | 0.118, 0.118, 0.473, 0.075 | yes |
-| `threebr` | 1.23, 1.07, 1.07, 0.700 | 1.28 | 1.05, 0.899, 0.966, 0.700 | yes |
+| `threebr` | 1.05, 1.08, 1.07, 0.700 | 1.28 | 0.966, 0.949, 0.966, 0.700 | yes |
 | `bytecode` | 0.244, 0.239, 4.04, 0.205 | 0.242 | 0.231, 0.235, 5.47, 0.208 | yes |
 | `treewalk` | 4.65, 4.70, 29.62, 4.58 | 4.88 | 5.10, 5.15, 38.67, 4.97 | yes |
-| `deeprec` | 40.11, 40.24, 50.04, 40.57 | 40.91 | 40.37, 40.51, 47.88, 40.54 | no (random data) |
+| `deeprec` | 40.08, 40.29, 50.05, 40.57 | 40.91 | 40.37, 40.51, 47.88, 40.54 | no (random data) |
 | `dispatch` | 0.032, 0.034, 2.42, 0.032 | 0.037 | 0.034, 0.035, 2.41, 0.034 | yes |
 | `bigloop` | 82.80, 82.38, 82.63, 82.71 | 83.11 | 82.75, 82.71, 82.92, 82.71 | no (random data) |
 | `bankloop` | 0.367, 0.367, 0.249, 0.277 | 0.367 | 0.226, 0.226, 0.220, 0.220 | yes |
-| `loopcount` | 45.64, 45.06, 63.26, 44.35 | 46.90 | 44.71, 44.35, 60.57, 44.28 | no (random data) |
+| `loopcount` | 45.39, 44.77, 63.26, 44.35 | 46.90 | 44.71, 44.35, 60.57, 44.28 | no (random data) |
 | `looplong` | 43.64, 43.31, 46.69, 43.36 | 44.24 | 43.44, 43.42, 46.43, 43.32 | no (random data) |
-| `loopskip` | 61.55, 61.48, 95.11, 62.02 | 67.30 | 61.44, 60.99, 86.29, 62.09 | no (random data) |
-| `loopnest` | 45.04, 44.65, 78.28, 44.60 |  | 44.70, 44.39, 73.16, 43.91 | no (random data) |
-| `scbias` | 42.28, 42.58, 56.21, 40.97 | 43.32 | 40.95, 41.15, 55.14, 40.98 | no (random data) |
+| `loopskip` | 61.53, 61.13, 95.11, 62.02 | 67.30 | 60.67, 60.76, 86.20, 62.09 | no (random data) |
+| `loopnest` | 44.92, 44.63, 78.27, 44.60 |  | 44.42, 44.07, 73.16, 43.91 | no (random data) |
+| `scbias` | 42.27, 42.56, 56.21, 40.97 | 43.32 | 40.95, 41.15, 55.14, 40.98 | no (random data) |
 | `uop_falsehit` | 7.50, 9.14, 14.06, 3.52 |  | 3.52, 3.52, 9.14, 3.28 | no |
 | `loop_one` | 1.50, 1.69, 1.69, 0.250 |  | 0.624, 0.624, 1.69, 0.250 | no |
 
-The two new predictors gain most on the loop programs (`loopskip` 67.30 to 61.55, `loopcount`
-46.90 to 45.64) and on `databranch` (29.57 to 25.56), and add mispredicts on `bytecode` (0.242 to
-0.244) and `threebr` (1.28 is the figure with both off, but the RTL before this round's loop
-predictor gave 1.05 with both on; see the known issues). The loop predictor's restore keeps its
-entries in sync across mispredicts of the loop body. Its counters, before the restore of the two
-most recently advanced entries (the RTL before this round) and with it (`make test`):
+The two new predictors gain most on the loop programs (`loopskip` 67.30 to 61.53, `loopcount`
+46.90 to 45.39) and on `databranch` (29.57 to 25.56), add mispredicts on `bytecode` (0.242 to
+0.244), and take `threebr` from 1.28 to 1.05. The loop predictor's restore keeps its entries in
+sync across mispredicts of the loop body. Its counters (`make test`) before the restore of the two
+most recently advanced entries (the RTL before the two-entry checkpoint), with it, and with the restore of
+an entry saved out of sync that has resynced since (this RTL):
 
-| row | LOOP_RIGHT before, after | LOOP_LOST before, after | loop exits the design mispredicted of those the model got right, before, after |
+| row | LOOP_RIGHT | LOOP_LOST | loop exits the design mispredicted of those the model got right |
 |---|---|---|---|
-| `databranch` | 3,179, 4,059 | 882, 0 | 97, 0 of 1,015 |
-| `databranch_small` | 2,380, 4,059 | 1,681, 0 | 184, 0 of 1,015 |
-| `loopcount` | 6,612, 6,690 | 28, 73 | 41, 29 of 210 |
-| `loopcount_small` | 6,889, 6,892 | 22, 10 | 4, 4 of 204 |
-| `loopskip` | 5,124, 5,141 | 25, 4 | 1, 2 of 215 |
-| `loopskip_small` | 5,133, 5,155 | 28, 7 | 3, 1 of 216 |
+| `databranch` | 3,179, 4,059, 4,059 | 882, 0, 0 | 97, 0, 0 of 1,015 |
+| `databranch_small` | 2,380, 4,059, 4,059 | 1,681, 0, 0 | 184, 0, 0 of 1,015 |
+| `loopcount` | 6,612, 6,690, 6,789 | 28, 73, 24 | 41, 29, 18 of 210 |
+| `loopcount_small` | 6,889, 6,892, 6,892 | 22, 10, 10 | 4, 4, 4 of 204 |
+| `loopskip` | 5,124, 5,141, 5,142 | 25, 4, 0 | 1, 2, 1 of 215 |
+| `loopskip_small` | 5,133, 5,155, 5,157 | 28, 7, 0 | 3, 1, 1 of 216 |
 
 Return and indirect-jump target mispredicts per 1,000 instructions, design and reference model
 with instant update (`make test`): `recurse` returns 1.19 and 0.63 large, 1.06 and 0.63 small;
