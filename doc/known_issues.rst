@@ -72,25 +72,30 @@ Each of the targets below has had two rounds of work or more.
   direction-predictor section.
 - Setup at the slow corner in the large build's layout (``make pnr``) is missed by 170.8 ps on this
   RTL (WC, 1,116 failing endpoints, total -72.3 ns; BC +597.5 ps, hold +61.3 and +51.8 ps, 0
-  unrouted nets, 0 router DRC markers). The best figure is -47.3 ps (128 endpoints), from the
-  layout of the RTL before the restore of resynced loop entries, which changed only the loop
-  predictor. The small build passes (setup +198.3 and +613.8 ps, hold +49.8 and +45.9 ps). Every
-  failing path that we listed by endpoint group starts at an input port, nearly all at the
-  back-end redirect's valid (``redirect_valid_i``), whose input delay is 800 ps: into the address
-  pins of the indirect, TAGE and corrector SRAM macros (-170.8, -161.3 and -153.2 ps), into S2's
-  mismatch flop through the loop predictor's S1 direction, which includes the S2 advance that a
-  redirect cancels (-160.9 ps), and into S2's metadata (-93.3 ps). The fence.i input reaches the
-  micro-op cache's macro addresses (-104.4 ps). The port delays count from the clock at the first
-  valid flop of the micro-op queue's head row, which arrived within 2 ps of the median of our
-  flops' arrivals at both corners in an earlier layout, and the tree reaches the SRAM macros up to
-  400 ps before the flops, so an input path into a macro address loses that much against a path
-  into a flop. That is the real skew between our neighbours' flops and our macros. The path of the previous RTL, from the FTQ's retire pointer through the
-  loop predictor's commit training into its recent list (-180.2 ps), is gone (design review R51).
-  Two layouts of the loop predictor's closure did not meet setup, so the miss is listed here. The
-  next step is to take the redirect's valid off these paths: the S1 loop direction can include the
-  S2 advance whether or not a redirect cancels it, because such a redirect squashes S1 as well,
-  and the predictor arrays can choose their read address before the redirect's valid selects
-  among the choices.
+  unrouted nets, 0 router DRC markers). The best figure is -47.3 ps (128 endpoints), from the layout
+  of the RTL before the restore of resynced loop entries, which changed only the loop predictor. The
+  small build passes (setup +198.3 and +613.8 ps, hold +49.8 and +45.9 ps). We grouped the failing
+  endpoints of the routed large build by register or macro with the router's static timer and read
+  the worst path into each group. Nearly every group's worst path starts at the back-end redirect's
+  valid (``redirect_valid_i``), whose input delay is 800 ps: into the address pins of the indirect,
+  TAGE and corrector SRAM macros (287, 144 and 48 endpoints, worst -170.8, -161.3 and -153.2 ps),
+  the history state (-75.8 ps), S2's next PC and metadata (-37.9 and -93.3 ps), S2's mismatch flop
+  through the loop predictor's S1 direction, which includes the S2 advance that a redirect cancels
+  (-160.9 ps), the pre-decode redirect register and the TAGE update queues (up to -28.4 ps). The
+  fence.i input reaches the micro-op cache's macro addresses (279 endpoints, -104.4 ps). The one
+  group whose worst path runs between registers is the loop predictor's entries (123 endpoints,
+  -68.2 ps), from S2's prediction register through the S2 advance into an entry, which the restore
+  of resynced entries lengthened. The port delays count from the clock at the first valid flop of
+  the micro-op queue's head row, which arrived within 2 ps of the median of our flops' arrivals at
+  both corners in an earlier layout, and the tree reaches the SRAM macros up to 400 ps before the
+  flops, so an input path into a macro address loses that much against a path into a flop. That is
+  the real skew between our neighbours' flops and our macros. The path of the previous RTL, from the
+  FTQ's retire pointer through the loop predictor's commit training into its recent list (-180.2
+  ps), is gone (design review R51). Two layouts of the loop predictor's closure did not meet setup,
+  so the miss is listed here. The next step is to take the redirect's valid off these paths: the S1
+  loop direction can include the S2 advance whether or not a redirect cancels it, because such a
+  redirect squashes S1 as well, and the predictor arrays can choose their read address before the
+  redirect's valid selects among the choices.
 - ``.ci/run`` took 46 minutes in a clean clone of this RTL with an empty HOME, against the half hour
   that CI aims at, on a machine that ran another test run at the same time. CI now runs its stages
   at once in one set of job slots, one per core, compiles the files of each testbench side by side,
