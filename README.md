@@ -291,9 +291,9 @@ its fault leaves alone. From these figures we estimate a whole run on an idle ei
 about 26 minutes: about 18 for the tests, proofs and coverage side by side, then about 7 for the
 mutants.
 
-`make synth`, `make gate` and `make pnr` run outside CI. The layout of this RTL took 33 minutes for
-the small build on two threads and 41 for the large on four, and the equivalence checks 11 and 13
-minutes, on a machine busy with other runs.
+`make synth`, `make gate` and `make pnr` run outside CI. The layout of this RTL took 23 minutes for
+the small build on two threads and 30 for the large on four, and the equivalence checks 8 and 15
+minutes, with both builds and a CI run on the machine at once.
 
 `make test` closes with one line, `N passed, N failed, N known to fail`. Every top-level row checks
 the delivered stream against the ISA simulator's trace, the return stack and history against the
