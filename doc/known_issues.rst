@@ -96,16 +96,6 @@ Each of the targets below has had two rounds of work or more.
   loop direction can include the S2 advance whether or not a redirect cancels it, because such a
   redirect squashes S1 as well, and the predictor arrays can choose their read address before the
   redirect's valid selects among the choices.
-- ``.ci/run`` took 46 minutes in a clean clone of this RTL with an empty HOME, against the half hour
-  that CI aims at, on a machine that ran another test run at the same time. CI now runs its stages
-  at once in one set of job slots, one per core, compiles the files of each testbench side by side,
-  builds the top-level testbench at ``-O1`` and takes unchanged files from a compiler cache, and
-  each mutant row starts after its baseline. The loop unit testbench now builds in about a minute. A
-  whole run has not been timed since. From stage times measured at three job slots on a loaded
-  machine we estimate about 26 minutes on an idle eight-core machine, inside the half hour with
-  little margin. The time left is mostly processor time: about 41 minutes for the unit benches, 48
-  for the top-level testbenches and rows, 55 for the mutants and 27 for the team simulator's rows,
-  each of which compiles the design again.
 - The plan's flop line for history buffer, folds, return stack and checkpoint copies is 1.5 Kbit
   in the small build; the design uses 1,537 bits plus 49 for S2's return-stack action. The build's
   total stays under its 24 Kbit limit.

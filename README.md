@@ -276,20 +276,15 @@ for the tests, and the mutants wait until the tests have passed. The log ends wi
 wall time and the ten slowest rows with their build and run times. The stages overlap, so their
 times do not add up.
 
-This layout has not yet been timed in a whole CI run. Its stages were timed separately at three job
-slots (`JOBS=3`), on a machine that other jobs kept at a load of 10 to 25 on its eight cores. The
-unit stage took 17 minutes on 41 minutes of processor time. Before the loop unit testbench's rework
-it took 38 minutes on 67, because each loop unit bench took 24 minutes to build, 8 of them in
-Verilator's translation. It now builds in about a minute. With the scripts that ran before this
-layout, the first ten benches to finish took 35 minutes. The large instrumented testbench built in 5
-minutes on 7 minutes of processor time, against 35 minutes on 16 before at `-Os` in three C++
-groups. Lint took 2 minutes, elaboration 13 seconds and the update queue's eight proofs 214 seconds.
-A top-level row took 13 seconds of processor time on average over seven sampled rows (1 to 34), and
-a row under the team simulator about 37. Two mutant rows with their baselines took 7 minutes, each
-row a third to a half of its baseline's time, because the compiler cache gives it every file that
-its fault leaves alone. From these figures we estimate a whole run on an idle eight-core machine at
-about 26 minutes: about 18 for the tests, proofs and coverage side by side, then about 7 for the
-mutants.
+`.ci/run` of this RTL in a clean clone with an empty HOME took 25 minutes 42 seconds on an
+eight-core machine with nothing else running, and passed. Its stage wall times were lint 22 s,
+elaboration 2 s, unit benches 778 s, top-level rows 1,008 s, the team simulator's rows 590 s,
+proofs and their benches 365 s, coverage 7 s and mutants 534 s, the mutants starting when the
+tests had passed. The slowest builds are the two instrumented top-level testbenches (459 and
+376 s), and the slowest unit benches build in about two minutes each. Before CI ran its stages at once, a
+run took 46 minutes, most of the unit stage spent building the loop unit testbench (now about two
+minutes, from 15). The same run took 39 minutes with both layouts and an equivalence check on the
+machine.
 
 `make synth`, `make gate` and `make pnr` run outside CI. The layout of this RTL took 23 minutes for
 the small build on two threads and 30 for the large on four, and the equivalence checks 8 and 15
@@ -303,10 +298,9 @@ cache hit, instruction-cache hit with an ITLB hit, or neither, which has no limi
 miss is reported as KNOWN and does not fail the run, while every other check of the row still
 does. Every row of `dv/tests/list` runs under Verilator, whose instrumented runs give the line and
 branch coverage of `make coverage` (99.7 % of lines and 99.6 % of branches in `.ci/run` of this
-RTL, target 90 %, with the exclusions and their reasons in `dv/cov/`; the two loop unit rows,
-which fail as a known issue, leave no coverage data). The rows tagged `+team_sim` also run under the team simulator. They hold at least one
-row of every program and of both builds, and the run fails when a program of the list has none. A
-row's `+cover=` knob names the corner cases of the requirements that the row must reach, and every
+RTL, target 90 %, with the exclusions and their reasons in `dv/cov/`). The rows tagged `+team_sim`
+also run under the team simulator. They hold at least one row of every program and of both
+builds, and the run fails when a program of the list has none. A row's `+cover=` knob names the corner cases of the requirements that the row must reach, and every
 run prints its corner-case counters on a `MEASURE corner cases` line. `make formal` proves
 properties of four units at small sizes and runs each property as a concurrent assertion in both
 simulators; `dv/formal/README.rst` says what is proved, at which depth, and what is not.
