@@ -80,22 +80,22 @@ Each of the targets below has had two rounds of work or more.
   valid (``redirect_valid_i``), whose input delay is 800 ps: into the address pins of the indirect,
   TAGE and corrector SRAM macros (287, 144 and 48 endpoints, worst -170.8, -161.3 and -153.2 ps),
   the history state (-75.8 ps), S2's next PC and metadata (-37.9 and -93.3 ps), S2's mismatch flop
-  through the loop predictor's S1 direction, which includes the S2 advance that a redirect cancels
-  (-160.9 ps), the pre-decode redirect register and the TAGE update queues (up to -28.4 ps). The
-  fence.i input reaches the micro-op cache's macro addresses (279 endpoints, -104.4 ps). The one
-  group whose worst path runs between registers is the loop predictor's entries (123 endpoints,
-  -68.2 ps), from S2's prediction register through the S2 advance into an entry, which the restore
-  of resynced entries lengthened. The port delays count from the clock at the first valid flop of
-  the micro-op queue's head row, which arrived within 2 ps of the median of our flops' arrivals at
-  both corners in an earlier layout, and the tree reaches the SRAM macros up to 400 ps before the
-  flops, so an input path into a macro address loses that much against a path into a flop. That is
-  the real skew between our neighbours' flops and our macros. The path of the previous RTL, from the
-  FTQ's retire pointer through the loop predictor's commit training into its recent list (-180.2
-  ps), is gone (design review R51). Two layouts of the loop predictor's closure did not meet setup,
-  so the miss is listed here. The next step is to take the redirect's valid off these paths: the S1
-  loop direction can include the S2 advance whether or not a redirect cancels it, because such a
-  redirect squashes S1 as well, and the predictor arrays can choose their read address before the
-  redirect's valid selects among the choices.
+  through the loop predictor's S1 direction, which includes the S2 advance only when no redirect
+  cancels it (-160.9 ps), the pre-decode redirect register and the TAGE update queues (up to -28.4
+  ps). The fence.i input reaches the micro-op cache's macro addresses (279 endpoints, -104.4 ps).
+  The one group whose worst path runs between registers is the loop predictor's entries (123
+  endpoints, -68.2 ps), from S2's prediction register through the S2 advance into an entry, which
+  the restore of resynced entries lengthened. The port delays count from the clock at the first
+  valid flop of the micro-op queue's head row, which arrived within 2 ps of the median of our flops'
+  arrivals at both corners in an earlier layout, and the tree reaches the SRAM macros up to 400 ps
+  before the flops, so an input path into a macro address loses that much against a path into a
+  flop. That is the real skew between our neighbours' flops and our macros. The path of the previous
+  RTL, from the FTQ's retire pointer through the loop predictor's commit training into its recent
+  list (-180.2 ps), is gone (design review R51). Two layouts of the loop predictor's closure did not
+  meet setup, so the miss is listed here. The next step is to take the redirect's valid off these
+  paths: the S1 loop direction can include the S2 advance whether or not a redirect cancels it,
+  because such a redirect squashes S1 as well, and the predictor arrays can choose their read
+  address before the redirect's valid selects among the choices.
 - The plan's flop line for history buffer, folds, return stack and checkpoint copies is 1.5 Kbit
   in the small build; the design uses 1,537 bits plus 49 for S2's return-stack action. The build's
   total stays under its 24 Kbit limit.
