@@ -101,19 +101,18 @@ Each of the targets below has had two rounds of work or more.
   total stays under its 24 Kbit limit.
 
 - The loop predictor and the statistical corrector add 2,983 flops to the large build (loop
-  predictor 2,241, corrector 378, the six counters of the register block 290, BPU and FTQ
-  registers 74) against the cap of 3,072 and the allowance of 2,949 + 256 = 3,205 that the
-  checkpoint of two entries was given, and 1,804 to the small build (loop predictor 1,087,
-  corrector 354, register block 290, BPU and FTQ 79, the rest 6 fewer) against 2,048 and
-  1,768 + 160 = 1,928. The loop and corrector figures are the unit split of ``make synth`` of this
-  RTL, and the other terms the differences measured against the RTL of release 1.0. The S2
-  binding and the checkpoint of two entries took 34 flops off the large build's figure and left
-  the small build's unchanged: the halfword results registered for S2 (144 and 64 bits) replace
-  the loop metadata in S2's register and the ``since`` counts of the entries, and the FTQ's parked
-  metadata grew by 30 bits. The mask of freed and allocated entries for the recent list and the
-  ``clean`` bits add one flop per entry each (64 and 32). The corrector's four more flops are the age order of
-  its two update queues. The corrector's update queues hold two entries, not four, to stay inside
-  the cap.
+  predictor 2,241, corrector 378, the six counters of the register block 290, BPU and FTQ registers
+  74) against the cap of 3,072 and the allowance of 2,949 + 256 = 3,205 that the checkpoint of two
+  entries was given, and 1,804 to the small build (loop predictor 1,087, corrector 354, register
+  block 290, BPU and FTQ 79, the rest 6 fewer) against 2,048 and 1,768 + 160 = 1,928. The loop and
+  corrector figures are the unit split of ``make synth`` of this RTL, and the other terms the
+  differences measured against the RTL of release 1.0. The S2 binding and the checkpoint of two
+  entries took 34 flops off the large build's figure and left the small build's unchanged: the
+  halfword results registered for S2 (144 and 64 bits) replace the loop metadata in S2's register
+  and the ``since`` counts of the entries, and the FTQ's parked metadata grew by 30 bits. The mask
+  of freed and allocated entries for the recent list and the ``clean`` bits add one flop per entry
+  each (64 and 32). The corrector's four more flops are the age order of its two update queues. The
+  corrector's update queues hold two entries, not four, to stay inside the cap.
 
 Weaknesses
 ----------

@@ -353,18 +353,18 @@ number of each slot, and of the leading slot whether its entry was confident, wh
 prediction was there and whether it was used, the direction it predicted, and the direction that
 TAGE and the corrector gave the slot.
 
-Checkpoint. Each block's metadata also keeps two checkpoint records, each with a valid bit, an
-entry number and the entry's ``spec``, ``in_sync`` and ``exit_seen`` before the block. The
-candidates are, in this order, the leading slot's own entry, the other slot's own entry,
-``recent[0]`` and ``recent[1]`` (a ``recent`` entry that is also an own entry appears once). The
-records take up to two candidates, the confident ones first and then the others, each group in the
-order above, so a block with one candidate or none keeps one record or none. The candidates, their
-confidence and their saved state are those of the table and ``recent`` at the start of the block's
-S2 cycle, before that cycle's retirement acts, and an own entry that is no longer valid then (freed
-by a commit since the lookup) is no candidate. For example, a block whose own entry belongs to a body branch
-that is not confident keeps the loop's confident entry from ``recent`` and then its own entry.
-Confident entries go first because only they predict, and an entry that is not confident resyncs
-at its marker without cost.
+Checkpoint. Each block's metadata also keeps two checkpoint records, each with a valid bit, an entry
+number and the entry's ``spec``, ``in_sync`` and ``exit_seen`` before the block. The candidates are,
+in this order, the leading slot's own entry, the other slot's own entry, ``recent[0]`` and
+``recent[1]`` (a ``recent`` entry that is also an own entry appears once). The records take up to
+two candidates, the confident ones first and then the others, each group in the order above, so a
+block with one candidate or none keeps one record or none. The candidates, their confidence and
+their saved state are those of the table and ``recent`` at the start of the block's S2 cycle, before
+that cycle's retirement acts, and an own entry that is no longer valid then (freed by a commit since
+the lookup) is no candidate. For example, a block whose own entry belongs to a body branch that is
+not confident keeps the loop's confident entry from ``recent`` and then its own entry. Confident
+entries go first because only they predict, and an entry that is not confident resyncs at its marker
+without cost.
 
 Usefulness. A loop entry can become confident on a branch whose trips merely repeated a few times,
 and then override a TAGE that was right. A signed 4-bit counter (-8 to 7, -1 after reset) keeps the
@@ -416,12 +416,12 @@ hit. Every other entry has no step.
 - Every other entry stays in sync and advances ``spec`` by its step. This is how a mispredicted
   loop branch in a block that missed the BTB gets its corrected outcome.
 
-When the redirect names the block in S2, which did not advance, its loop metadata is formed again
-in the restore cycle from the registered halfword results and the table. After every restore,
-``recent`` holds, in record order, the entries that the first two rules above put in sync. Any
-other record's entry leaves the list, because it is out of sync afterwards or was freed since the
-block's S2, which the restore leaves alone. Comparing FTQ indices with their wrap bits, index ``x`` is younger than ``y`` when their
-wrap bits are equal and ``x > y``, or differ and ``x < y``.
+When the redirect names the block in S2, which did not advance, its loop metadata is formed again in
+the restore cycle from the registered halfword results and the table. After every restore,
+``recent`` holds, in record order, the entries that the first two rules above put in sync. Any other
+record's entry leaves the list, because it is out of sync afterwards or was freed since the block's
+S2, which the restore leaves alone. Comparing FTQ indices with their wrap bits, index ``x`` is
+younger than ``y`` when their wrap bits are equal and ``x > y``, or differ and ``x < y``.
 
 The checkpoint of the recently advanced entries is what keeps a loop in sync while its body keeps
 mispredicting. In ``databranch`` the loop body holds four data-dependent branches and the

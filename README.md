@@ -224,12 +224,12 @@ predictor, the corrector or both turned off.
 | `uop_falsehit` | 7.50, 9.14, 14.06, 3.52 |  | 3.52, 3.52, 9.14, 3.28 | no |
 | `loop_one` | 1.50, 1.69, 1.69, 0.250 |  | 0.624, 0.624, 1.69, 0.250 | no |
 
-The two new predictors gain most on the loop programs (`loopskip` 67.30 to 61.53, `loopcount`
-46.90 to 45.39) and on `databranch` (29.57 to 25.56), add mispredicts on `bytecode` (0.242 to
-0.244), and take `threebr` from 1.28 to 1.05. The loop predictor's restore keeps its entries in
-sync across mispredicts of the loop body. Its counters (`make test`) before the restore of the two
-most recently advanced entries (the RTL before the two-entry checkpoint), with it, and with the restore of
-an entry saved out of sync that has resynced since (this RTL):
+The two new predictors gain most on the loop programs (`loopskip` 67.30 to 61.53, `loopcount` 46.90
+to 45.39) and on `databranch` (29.57 to 25.56), add mispredicts on `bytecode` (0.242 to 0.244), and
+take `threebr` from 1.28 to 1.05. The loop predictor's restore keeps its entries in sync across
+mispredicts of the loop body. Its counters (`make test`) before the restore of the two most recently
+advanced entries (the RTL before the two-entry checkpoint), with it, and with the restore of an
+entry saved out of sync that has resynced since (this RTL):
 
 | row | LOOP_RIGHT | LOOP_LOST | loop exits the design mispredicted of those the model got right |
 |---|---|---|---|
@@ -278,13 +278,12 @@ times do not add up.
 
 `.ci/run` of this RTL in a clean clone with an empty HOME took 25 minutes 42 seconds on an
 eight-core machine with nothing else running, and passed. Its stage wall times were lint 22 s,
-elaboration 2 s, unit benches 778 s, top-level rows 1,008 s, the team simulator's rows 590 s,
-proofs and their benches 365 s, coverage 7 s and mutants 534 s, the mutants starting when the
-tests had passed. The slowest builds are the two instrumented top-level testbenches (459 and
-376 s), and the slowest unit benches build in about two minutes each. Before CI ran its stages at once, a
-run took 46 minutes, most of the unit stage spent building the loop unit testbench (now about two
-minutes, from 15). The same run took 39 minutes with both layouts and an equivalence check on the
-machine.
+elaboration 2 s, unit benches 778 s, top-level rows 1,008 s, the team simulator's rows 590 s, proofs
+and their benches 365 s, coverage 7 s and mutants 534 s, the mutants starting when the tests had
+passed. The slowest builds are the two instrumented top-level testbenches (459 and 376 s), and the
+slowest unit benches build in about two minutes each. Before CI ran its stages at once, a run took
+46 minutes, most of the unit stage spent building the loop unit testbench (now about two minutes,
+from 15). The same run took 39 minutes with both layouts and an equivalence check on the machine.
 
 `make synth`, `make gate` and `make pnr` run outside CI. The layout of this RTL took 23 minutes for
 the small build on two threads and 30 for the large on four, and the equivalence checks 8 and 15
@@ -292,23 +291,23 @@ minutes, with both builds and a CI run on the machine at once.
 
 `make test` closes with one line, `N passed, N failed, N known to fail`. Every top-level row checks
 the delivered stream against the ISA simulator's trace, the return stack and history against the
-reference model, and every back-end redirect against the penalty limits of its class (micro-op
-cache hit, instruction-cache hit with an ITLB hit, or neither, which has no limit). A row's
-`+known_miss=` knob names the limits that it misses for a reason given in the known issues; such a
-miss is reported as KNOWN and does not fail the run, while every other check of the row still
-does. Every row of `dv/tests/list` runs under Verilator, whose instrumented runs give the line and
-branch coverage of `make coverage` (99.7 % of lines and 99.6 % of branches in `.ci/run` of this
-RTL, target 90 %, with the exclusions and their reasons in `dv/cov/`). The rows tagged `+team_sim`
-also run under the team simulator. They hold at least one row of every program and of both
-builds, and the run fails when a program of the list has none. A row's `+cover=` knob names the corner cases of the requirements that the row must reach, and every
-run prints its corner-case counters on a `MEASURE corner cases` line. `make formal` proves
-properties of four units at small sizes and runs each property as a concurrent assertion in both
-simulators; `dv/formal/README.rst` says what is proved, at which depth, and what is not.
-`make mutants` applies each deliberate one-line fault of `dv/mutants/table.tsv` to a copy of the
-tree and runs the test named for it, as many rows side by side as `JOBS` says (`nproc` by
-default), each with its own build folder. Its 33 rows are 29 drawn over the units of release 1.0 (one
-left when its line went into the banked predictor array) and four over the loop predictor and the
-corrector; 31 are caught, and the two waived rows only change a check or an elaboration-time
+reference model, and every back-end redirect against the penalty limits of its class (micro-op cache
+hit, instruction-cache hit with an ITLB hit, or neither, which has no limit). A row's `+known_miss=`
+knob names the limits that it misses for a reason given in the known issues; such a miss is reported
+as KNOWN and does not fail the run, while every other check of the row still does. Every row of
+`dv/tests/list` runs under Verilator, whose instrumented runs give the line and branch coverage of
+`make coverage` (99.7 % of lines and 99.6 % of branches in `.ci/run` of this RTL, target 90 %, with
+the exclusions and their reasons in `dv/cov/`). The rows tagged `+team_sim` also run under the team
+simulator. They hold at least one row of every program and of both builds, and the run fails when a
+program of the list has none. A row's `+cover=` knob names the corner cases of the requirements that
+the row must reach, and every run prints its corner-case counters on a `MEASURE corner cases` line.
+`make formal` proves properties of four units at small sizes and runs each property as a concurrent
+assertion in both simulators; `dv/formal/README.rst` says what is proved, at which depth, and what
+is not. `make mutants` applies each deliberate one-line fault of `dv/mutants/table.tsv` to a copy of
+the tree and runs the test named for it, as many rows side by side as `JOBS` says (`nproc` by
+default), each with its own build folder. Its 33 rows are 29 drawn over the units of release 1.0
+(one left when its line went into the banked predictor array) and four over the loop predictor and
+the corrector; 31 are caught, and the two waived rows only change a check or an elaboration-time
 configuration test, with the reasons in the table.
 
 `make gate` synthesizes both builds and runs one top-level row on each netlist under the team
