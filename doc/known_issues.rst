@@ -121,6 +121,13 @@ Weaknesses
   not advanced. An in-sync entry with no advance in flight takes its committed count again, which
   repairs that, but an entry with advances in flight keeps the wrong count until then (14 of about
   3,800 loop predictions in one ``recurse`` run before the repair was added).
+- The specification does not say what an entry that is allocated in the cycle in which its marker
+  retires does. The loop unit testbench's model lets the allocation win, which clears ``clean``,
+  and the random cases of both builds agree with the design, but no directed case is known to
+  reach that cycle.
+- ``make formal`` gives each proof ten minutes. On a machine kept at a load of about 25 by other
+  jobs, the return stack's two proofs reached that limit undecided, which fails the run. On an idle
+  eight-core machine the whole formal stage takes about six to eight minutes.
 - A restore puts back every valid entry that an in-sync record names, also one that was freed and
   allocated to another branch since the block's lookup. The new entry then counts in sync from the
   old branch's count until its next exit or marker. It is not confident then, so by reasoning this
