@@ -14,6 +14,15 @@ package sq_formal_pkg;
   localparam int unsigned UpdqRowBits = 2;
   localparam int unsigned UpdqDataBits = 2;
 
+  // Wait bound of an accepted update. An aged update holds S0, except right after a cycle without
+  // a prediction read, so from then on prediction takes at most every other cycle. Every update
+  // ahead of it on its bank needs one access, or a read and a write two cycles apart. A plain write
+  // keeps the bound it had when aged updates always held S0, and a read-modify-write needs one
+  // more cycle per queue slot.
+  function automatic int unsigned updq_wait_bound(bit rmw, int unsigned depth);
+    return UpdqCfg.UpdMaxWait + (rmw ? 4 : 1) * depth;
+  endfunction
+
   // Four MSHRs, 16-byte lines in two beats, four sets of four ways
   function automatic sq_cfg_t mshr_cfg();
     sq_cfg_t cfg;

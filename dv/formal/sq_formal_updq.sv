@@ -28,16 +28,11 @@ module sq_formal_updq
   localparam int unsigned Banks = 2;
   localparam int unsigned Rows = 1 << UpdqRowBits;
   localparam int unsigned Depth = UpdqCfg.UpdQueueDepth;
-  localparam int unsigned MaxWait = UpdqCfg.UpdMaxWait;
   localparam int unsigned SweepBits = UpdqRowBits + 1;
   localparam int unsigned First = 0;
   localparam int unsigned Second = 1;
 
-  // An aged update holds S0, except right after a cycle without a prediction read, so from then on
-  // prediction takes at most every other cycle. Every update ahead of it on its bank needs one
-  // access, or a read and a write two cycles apart. A plain write keeps the bound it had when aged
-  // updates always held S0, and a read-modify-write needs one more cycle per queue slot.
-  localparam int unsigned Bound = MaxWait + (Rmw ? 4 : 1) * Depth;
+  localparam int unsigned Bound = updq_wait_bound(Rmw, Depth);
 
   typedef logic [UpdqDataBits-1:0] mark_t;
 

@@ -28,7 +28,7 @@ module sq_formal_updq_wait
   localparam int unsigned AgeBits = 5;
 
   // The same bound as the full-depth harness, at this depth
-  localparam int unsigned Bound = MaxWait + (Rmw ? 4 : 1) * Depth;
+  localparam int unsigned Bound = updq_wait_bound(Rmw, Depth);
 
   typedef logic [UpdqDataBits-1:0] mark_t;
   typedef logic [AgeBits-1:0] age_t;
