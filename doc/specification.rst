@@ -202,7 +202,7 @@ Let ``a`` be bits 47 to 1 of the block's start PC, and ``fold_W(x)`` the XOR of 
 
     index_t = fold_I(a) ^ F_idx[t]
     tag_t   = fold_12(a >> I) ^ F_tag0[t] ^ (F_tag1[t] << 1)     (12 bits)
-    bank    = bank of the start PC, row in the bank = index_t[I-1:2] ^ index_t[1:0]
+    bank    = index_t[1:0], row in the bank = index_t[I-1:2]
 
 where the folds are taken from the history before the block (next section).
 
@@ -498,11 +498,11 @@ table has four banks of 64 rows (16 small):
      - index of slot ``s``
      - row holds
    * - bias
-     - ``x = fold_K(a)``, bank as above, row ``x[K-1:2] ^ x[1:0]``
+     - ``x = fold_K(a)``, bank ``x[1:0]``, row ``x[K-1:2]``
      - counters for slot 0 and 1, each for TAGE direction not taken and taken
    * - history ``t`` (0 to 2)
-     - ``index_t`` of TAGE table ``t``, bank as above, row ``index_t[R+1:2] ^ index_t[1:0]``,
-       half the XOR of the bits of ``index_t`` above ``R+1``
+     - ``index_t`` of TAGE table ``t``, bank ``index_t[1:0]``, row ``index_t[R+1:2]``, half the
+       XOR of the bits of ``index_t`` above ``R+1``
      - counters for slot 0 and 1, each for half 0 and half 1
 
 ``K = R + 2`` and ``R`` is 6 (4 small), so each table holds 6,144 bits (1,536 small), 24,576
@@ -604,7 +604,7 @@ and the bound table ``m``::
 
     index = fold_J(a) ^ fold_J(F_idx[m])
     tag   = fold_10(a >> J) ^ fold_10(F_tag0[m])
-    bank  = bank of the start PC, row in the bank = index[J-1:2] ^ index[1:0]
+    bank  = index[1:0]
 
 A block whose predicted taken end is Ind or IndCall takes the target of the longest table with a
 valid matching entry, else the BTB's. When the committed block's taken end is Ind or IndCall, with
@@ -622,43 +622,9 @@ leaves the stored target alone.
 Predictor arrays and updates
 ----------------------------
 
-Every predictor array is split into four banks, so that a prediction read uses one bank per array
-per cycle. Every array takes its bank from one function of the block's start PC. With ``p`` the
-packet address (the start PC without its packet offset) and ``h`` the start halfword (4 bits, 3
-small), the bank XORs the two low packet bits with the two-bit chunks of the start halfword::
-
-    bank = p[1:0] ^ h[1:0] ^ h[3:2]          (large)
-    bank = p[1:0] ^ h[1:0] ^ {0, h[2]}       (small)
-
-Blocks at one halfword of any four consecutive packets fall in four different banks, and so do two
-blocks of one packet that start at halfwords whose two-bit chunks XOR differently (for example
-halfwords 0 and 8 in the large build, banks 0 and 2 of packet 0). A block at halfword 5 of packet 0
-and one at halfword 0 of the same packet meet in bank 0. The row within the bank is each array's
-own:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - array
-     - row in the bank
-   * - BTB (``S`` set bits)
-     - packet address bits ``S-1`` to 2, the same bits as before the bank function, so the set is
-       the row and the bank
-   * - bimodal P and H (``B`` row bits)
-     - packet address bits ``B-1`` to 2
-   * - TAGE, corrector, indirect
-     - the index without its two low bits, with those two bits XORed into the row's two low bits,
-       as given in their sections
-
-The BTB's and the bimodal arrays' rows keep the packet address above its two low bits, and these
-two bits follow from the bank and the start halfword, so two blocks that start at different
-halfwords of one packet still hold entries of their own. A block entered mid-packet reads its
-counters from the bank of its own start, so the bimodal predictor can hold one branch's counter
-in up to four banks, one for each start that reaches it.
-
-After reset every array is cleared by a sweep of zero writes, and until the sweep ends the BPU
-predicts fall-through.
+Every predictor array is split into four banks by the low bits of its index, so that a prediction
+read uses one bank per array per cycle. After reset every array is cleared by a sweep of zero
+writes, and until the sweep ends the BPU predicts fall-through.
 
 The FTQ sends one update per committed block, in commit order, at most one per cycle. An update that
 would change nothing, judged from the prediction-time values in the block's metadata (for the
@@ -1106,9 +1072,8 @@ The gshare of equal storage has as many two-bit counters as fit, rounded down to
 in the bits of the design's conditional predictor: the bimodal P and H arrays, every TAGE table's
 tags, counters and useful bits, the statistical corrector's four tables and every field of the
 loop predictor's entries (239,776 bits large, 80,944 small, so 65,536 and 32,768 counters). It
-is banked like the design's arrays: the two low bits of its index are the bank of the branch's
-block, and the bits above them are the branch's halfword address XOR the newest history
-bits, one per conditional branch, folded to the rest of the index. Branch-heavy programs whose branches follow random data are reported but do not carry the
+is indexed by the branch's halfword address XOR the newest history bits, one per conditional
+branch. Branch-heavy programs whose branches follow random data are reported but do not carry the
 gshare ratio, because no history predicts them.
 
 The reference model follows the committed stream, so it sees no wrong path. Both limits
