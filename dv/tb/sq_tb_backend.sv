@@ -7,7 +7,9 @@ module sq_tb_backend
 #(
     parameter int unsigned DecodeWidth = 8,
     parameter int unsigned FetchBytes  = 32,
-    parameter int unsigned FtqEntries  = 48
+    parameter int unsigned FtqEntries  = 48,
+    parameter int unsigned CommitLanes = 1,
+    parameter int unsigned PcReadLanes = 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -19,12 +21,12 @@ module sq_tb_backend
 
     output logic redirect_valid_o,
     output sq_be_redirect_t redirect_o,
-    output logic commit_valid_o,
+    output logic [CommitLanes-1:0] commit_valid_o,
     output sq_ftq_idx_t commit_idx_o,
 
-    output sq_ftq_idx_t pc_rd_idx_o,
-    input  sq_vaddr_t   pc_rd_start_i,
-    input  sq_vaddr_t   pc_rd_next_i,
+    output sq_ftq_idx_t [PcReadLanes-1:0] pc_rd_idx_o,
+    input  sq_vaddr_t   [PcReadLanes-1:0] pc_rd_start_i,
+    input  sq_vaddr_t   [PcReadLanes-1:0] pc_rd_next_i,
 
     output logic fence_i_o,
     output logic sfence_vma_o,
@@ -127,6 +129,7 @@ module sq_tb_backend
   } pc_read_t;
 
   sq_tb_rng rng;
+  sq_tb_rng lane_rng;
   sq_ref_pkg::sq_ref_model ref_model;
   sq_ref_pkg::sq_gshare_model gshare_model;
 
@@ -148,8 +151,8 @@ module sq_tb_backend
   bit pc_known[Indices];
   u64_t pc_start[Indices];
   int unsigned pc_generation[Indices];
-  pc_read_t read_issued;
-  pc_read_t read_waiting;
+  pc_read_t read_issued[PcReadLanes];
+  pc_read_t read_waiting[PcReadLanes];
 
   // Redirect decided and not yet sampled
   bit window;
@@ -162,6 +165,8 @@ module sq_tb_backend
   bit context_pending;
   sq_asid_t next_asid;
   sq_satp_mode_e next_mode;
+
+  int commits;
 
   // End of test
   bit ended;
@@ -204,7 +209,7 @@ module sq_tb_backend
   int penalty_idx;
   u64_t penalty_target;
   int penalty_held[$];
-  bit commit_sampled;
+  int commit_sampled;
   bit wrong_path_bases[u64_t];
   longint unsigned penalty_start;
   time penalty_since;
@@ -267,6 +272,10 @@ module sq_tb_backend
   function automatic void reset_model();
     sq_tb_setup();
     if (rng == null) rng = new(64'hbac0 + 64'(knobs.seed));
+
+    // Commit pairs and PC read lanes draw from a stream of their own, so that the other
+    // decisions of a row keep the sequence they had with one lane
+    if (lane_rng == null) lane_rng = new(64'h1a9e + 64'(knobs.seed));
     inbound.delete();
     records.delete();
     expect_index = 0;
@@ -282,8 +291,10 @@ module sq_tb_backend
       pc_known[i] = 0;
       pc_generation[i]++;
     end
-    read_issued.valid = 0;
-    read_waiting.valid = 0;
+    foreach (read_issued[lane]) begin
+      read_issued[lane].valid  = 0;
+      read_waiting[lane].valid = 0;
+    end
     window = 0;
     scheduled = 0;
     scheduled_sfence = 0;
@@ -638,11 +649,11 @@ module sq_tb_backend
   endfunction
 
   // FTQ entries held when block k + j of the target path is first due, in cycle j after the
-  // redirect. A commit sampled at the edge that starts that cycle still holds its entry, because
-  // the FTQ frees it only in the cycle after.
+  // redirect. A commit sampled at the edge that starts that cycle still holds its entries, because
+  // the FTQ frees them only in the cycle after.
   function automatic void note_ftq_held();
     if (!penalty_armed || penalty_held.size() >= int'(FtqEntries)) return;
-    penalty_held.push_back(age(penalty_idx) + penalty_held.size() + 1 + int'(commit_sampled));
+    penalty_held.push_back(age(penalty_idx) + penalty_held.size() + 1 + commit_sampled);
   endfunction
 
   // First correct micro-op after a back-end redirect, in block idx. The target goes by the path of
@@ -1067,22 +1078,60 @@ module sq_tb_backend
   // micro-op arrived when that micro-op is a jal, as a back end does that retires a block before
   // the next one arrives. Pre-decode has checked the jal's target by then, so no redirect can
   // name the block any more.
-  function automatic bit youngest_complete();
+  function automatic bit youngest_complete(int idx);
     if (knobs.commit_early == 0 || window || must_advance || ended || expect_stub) return 0;
-    if (head != youngest || records.size() == 0) return 0;
+    if (idx != youngest || records.size() == 0) return 0;
     if (records[$].idx != youngest || records[$].stub || records[$].cls != SqUopJal) return 0;
     return cycle >= youngest_arrival + knobs.commit_early;
   endfunction
 
+  // A block may commit once a younger block has delivered, or under commit_early, and after the
+  // end of the program every block up to the last one commits
+  function automatic bit resolved(int idx);
+    if (ended) return age(idx) <= age(end_idx);
+    return age(idx) < age(youngest) || youngest_complete(idx);
+  endfunction
+
+  // Blocks to commit in the next cycle, from the head on
+  function automatic int commit_count();
+    int count;
+    if (ended) count = (head == next_index(end_idx)) ? 0 : 1;
+    else count = (resolved(head) && rng.range(0, 99) < knobs.commit_pct) ? 1 : 0;
+    if (count == 1 && CommitLanes > 1 && resolved(next_index(head)) &&
+        lane_rng.range(0, 99) < knobs.commit_pair_pct)
+      count = 2;
+    return count;
+  endfunction
+
+  // A single read goes to a random free lane, so that every lane serves reads of its own
+  function automatic int free_lane();
+    int lanes[$];
+    foreach (read_issued[lane]) if (!read_issued[lane].valid) lanes.push_back(lane);
+    if (lanes.size() == 0) return -1;
+    if (lanes.size() == 1) return lanes[0];
+    return lanes[lane_rng.range(0, lanes.size() - 1)];
+  endfunction
+
   function automatic void issue_read(int idx);
-    read_issued.valid = 1;
-    read_issued.idx = idx;
-    read_issued.generation = pc_generation[idx];
+    int lane = free_lane();
+    if (lane < 0) return;
+    read_issued[lane].valid = 1;
+    read_issued[lane].idx = idx;
+    read_issued[lane].generation = pc_generation[idx];
   endfunction
 
   function automatic bit read_in_flight(int idx);
-    return (read_issued.valid && read_issued.idx == idx) ||
-        (read_waiting.valid && read_waiting.idx == idx);
+    foreach (read_issued[lane]) begin
+      if (read_issued[lane].valid && read_issued[lane].idx == idx) return 1;
+      if (read_waiting[lane].valid && read_waiting[lane].idx == idx) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic int reads_issued();
+    int count = 0;
+    foreach (read_issued[lane]) count += int'(read_issued[lane].valid);
+    return count;
   endfunction
 
   initial begin
@@ -1098,6 +1147,11 @@ module sq_tb_backend
     uops_dropped = 0;
     insns_checked = 0;
     uops_checked = 0;
+    if (CommitLanes > 1) begin
+      sq_tb_cover_pkg::sq_tb_cover_watch(sq_tb_cover_pkg::CoverCommitPair);
+      sq_tb_cover_pkg::sq_tb_cover_watch(sq_tb_cover_pkg::CoverCommitPairRedirect);
+    end
+    if (PcReadLanes > 1) sq_tb_cover_pkg::sq_tb_cover_watch(sq_tb_cover_pkg::CoverPcReadPair);
   end
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -1125,15 +1179,26 @@ module sq_tb_backend
       edge_time = sq_tb_uopc_pkg::now();
       if (!uop_ready_o) quiet_since = edge_time;
 
-      // Commit and PC read that this edge samples
-      commit_sampled = commit_valid_o;
-      if (commit_valid_o) commit_block(int'(commit_idx_o));
-      if (read_waiting.valid && read_waiting.generation == pc_generation[read_waiting.idx]) begin
-        pc_known[read_waiting.idx] = 1;
-        pc_start[read_waiting.idx] = u64_t'(pc_rd_start_i);
+      // Commits and PC reads that this edge samples
+      commit_sampled = $countones(commit_valid_o);
+      if (commit_sampled == int'(CommitLanes) && CommitLanes > 1) begin
+        sq_tb_cover_pkg::sq_tb_cover_hit(sq_tb_cover_pkg::CoverCommitPair);
+        if (redirect_valid_o)
+          sq_tb_cover_pkg::sq_tb_cover_hit(sq_tb_cover_pkg::CoverCommitPairRedirect);
       end
-      read_waiting = read_issued;
-      read_issued.valid = 0;
+      for (int lane = 0; lane < CommitLanes; lane++) begin
+        if (commit_valid_o[lane])
+          commit_block((lane == 0) ? int'(commit_idx_o) : next_index(int'(commit_idx_o)));
+      end
+      foreach (read_waiting[lane]) begin
+        automatic pc_read_t read = read_waiting[lane];
+        if (read.valid && read.generation == pc_generation[read.idx]) begin
+          pc_known[read.idx] = 1;
+          pc_start[read.idx] = u64_t'(pc_rd_start_i[lane]);
+        end
+        read_waiting[lane] = read_issued[lane];
+        read_issued[lane].valid = 0;
+      end
 
       // Offer stability while the back end is not ready
       if (offer_stalled_q) begin
@@ -1229,15 +1294,13 @@ module sq_tb_backend
         end
         check(inbound.pop_front());
       end
-      if (!read_issued.valid) begin
-        foreach (inbound[i]) begin
-          automatic int idx = int'(inbound[i].uop.ftq_idx);
-          if (!pc_known[idx] && !read_in_flight(idx)) begin
-            issue_read(idx);
-            break;
-          end
-        end
+      foreach (inbound[i]) begin
+        automatic int idx = int'(inbound[i].uop.ftq_idx);
+        if (reads_issued() == int'(PcReadLanes)) break;
+        if (!pc_known[idx] && !read_in_flight(idx)) issue_read(idx);
       end
+      if (PcReadLanes > 1 && reads_issued() == int'(PcReadLanes))
+        sq_tb_cover_pkg::sq_tb_cover_hit(sq_tb_cover_pkg::CoverPcReadPair);
 
       // Injected events
       if (!window && !expect_stub && !ended && records.size() > 0) begin
@@ -1268,23 +1331,15 @@ module sq_tb_backend
         end
       end
 
-      commit_valid_o <= 1'b0;
-      if (ended) begin
-        if (head != next_index(end_idx)) begin
-          commit_valid_o <= 1'b1;
-          commit_idx_o   <= FtqIdxBits'(head);
-        end else begin
-          done = 1;
-        end
-      end else if (age(head) < age(youngest) && rng.range(0, 99) < knobs.commit_pct) begin
-        commit_valid_o <= 1'b1;
-        commit_idx_o   <= FtqIdxBits'(head);
-      end else if (youngest_complete() && rng.range(0, 99) < knobs.commit_pct) begin
-        commit_valid_o <= 1'b1;
-        commit_idx_o   <= FtqIdxBits'(head);
-      end
+      commit_valid_o <= '0;
+      commits = commit_count();
+      if (ended && commits == 0) done = 1;
+      for (int lane = 0; lane < commits; lane++) commit_valid_o[lane] <= 1'b1;
+      if (commits > 0) commit_idx_o <= FtqIdxBits'(head);
 
-      if (read_issued.valid) pc_rd_idx_o <= FtqIdxBits'(read_issued.idx);
+      foreach (read_issued[lane]) begin
+        if (read_issued[lane].valid) pc_rd_idx_o[lane] <= FtqIdxBits'(read_issued[lane].idx);
+      end
       uop_ready_o <= !ended && (rng.range(0, 99) < knobs.ready_pct);
 
       if (!done && cycle - progress_cycle > knobs.watchdog) begin
@@ -1300,7 +1355,7 @@ module sq_tb_backend
   end
 
   // Unused: the predicted next PC is not checked by the model
-  sq_vaddr_t unused_next_pc;
+  sq_vaddr_t [PcReadLanes-1:0] unused_next_pc;
   assign unused_next_pc = pc_rd_next_i;
 
 endmodule

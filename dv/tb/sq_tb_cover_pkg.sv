@@ -19,6 +19,9 @@ package sq_tb_cover_pkg;
     CoverReplayRenamed,
     CoverPredecodePartnerPending,
     CoverRestoreParked,
+    CoverCommitPair,
+    CoverCommitPairRedirect,
+    CoverPcReadPair,
     CoverCases
   } sq_tb_cover_e;
 
@@ -52,6 +55,9 @@ package sq_tb_cover_pkg;
       CoverReplayRenamed: return "even_replay_renamed";
       CoverPredecodePartnerPending: return "predecode_partner_pending";
       CoverRestoreParked: return "restore_parked";
+      CoverCommitPair: return "commit_pair";
+      CoverCommitPairRedirect: return "commit_pair_redirect";
+      CoverPcReadPair: return "pc_read_pair";
       default: return "unknown";
     endcase
   endfunction
