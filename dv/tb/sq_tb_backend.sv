@@ -52,6 +52,7 @@ module sq_tb_backend
   localparam int WrongPathBlocks = 8;
   localparam int unsigned LineShift = 6;
   localparam int unsigned AxiIds = 1 << AxiIdBits;
+  localparam int unsigned SameReadPerMille = 200;
 
   // The specification's redirect penalty limits
   localparam int UopcPenaltyLimit = 4;
@@ -1128,6 +1129,32 @@ module sq_tb_backend
     return 0;
   endfunction
 
+  // The idle lane sometimes names the block of the busy one, and both lanes must then return the
+  // same start and next PC
+  function automatic void issue_same_read();
+    int busy = read_issued[0].valid ? 0 : 1;
+    int idle = 1 - busy;
+    read_issued[idle] = read_issued[busy];
+  endfunction
+
+  function automatic void check_same_reads();
+    localparam int Last = PcReadLanes - 1;
+    pc_read_t read = read_waiting[0];
+    if (PcReadLanes < 2 || !read.valid || !read_waiting[Last].valid) return;
+    if (read_waiting[Last].idx != read.idx || read.generation != pc_generation[read.idx]) return;
+    sq_tb_cover_pkg::sq_tb_cover_hit(sq_tb_cover_pkg::CoverPcReadSame);
+    if (pc_rd_start_i[0] != pc_rd_start_i[Last] || pc_rd_next_i[0] != pc_rd_next_i[Last]) begin
+      sq_tb_error($sformatf(
+                  "PC read lanes differ on block %0d: start %h and %h, next %h and %h",
+                  read.idx,
+                  pc_rd_start_i[0],
+                  pc_rd_start_i[Last],
+                  pc_rd_next_i[0],
+                  pc_rd_next_i[Last]
+                  ));
+    end
+  endfunction
+
   function automatic int reads_issued();
     int count = 0;
     foreach (read_issued[lane]) count += int'(read_issued[lane].valid);
@@ -1151,7 +1178,10 @@ module sq_tb_backend
       sq_tb_cover_pkg::sq_tb_cover_watch(sq_tb_cover_pkg::CoverCommitPair);
       sq_tb_cover_pkg::sq_tb_cover_watch(sq_tb_cover_pkg::CoverCommitPairRedirect);
     end
-    if (PcReadLanes > 1) sq_tb_cover_pkg::sq_tb_cover_watch(sq_tb_cover_pkg::CoverPcReadPair);
+    if (PcReadLanes > 1) begin
+      sq_tb_cover_pkg::sq_tb_cover_watch(sq_tb_cover_pkg::CoverPcReadPair);
+      sq_tb_cover_pkg::sq_tb_cover_watch(sq_tb_cover_pkg::CoverPcReadSame);
+    end
   end
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -1196,6 +1226,9 @@ module sq_tb_backend
           pc_known[read.idx] = 1;
           pc_start[read.idx] = u64_t'(pc_rd_start_i[lane]);
         end
+      end
+      check_same_reads();
+      foreach (read_waiting[lane]) begin
         read_waiting[lane] = read_issued[lane];
         read_issued[lane].valid = 0;
       end
@@ -1301,6 +1334,8 @@ module sq_tb_backend
       end
       if (PcReadLanes > 1 && reads_issued() == int'(PcReadLanes))
         sq_tb_cover_pkg::sq_tb_cover_hit(sq_tb_cover_pkg::CoverPcReadPair);
+      else if (PcReadLanes > 1 && reads_issued() == 1 && lane_rng.chance(SameReadPerMille))
+        issue_same_read();
 
       // Injected events
       if (!window && !expect_stub && !ended && records.size() > 0) begin
@@ -1354,8 +1389,5 @@ module sq_tb_backend
     if (!rst_ni && (|uop_valid_i)) sq_tb_error("micro-op valid during reset");
   end
 
-  // Unused: the predicted next PC is not checked by the model
-  sq_vaddr_t [PcReadLanes-1:0] unused_next_pc;
-  assign unused_next_pc = pc_rd_next_i;
 
 endmodule

@@ -22,6 +22,7 @@ package sq_tb_cover_pkg;
     CoverCommitPair,
     CoverCommitPairRedirect,
     CoverPcReadPair,
+    CoverPcReadSame,
     CoverCases
   } sq_tb_cover_e;
 
@@ -58,6 +59,7 @@ package sq_tb_cover_pkg;
       CoverCommitPair: return "commit_pair";
       CoverCommitPairRedirect: return "commit_pair_redirect";
       CoverPcReadPair: return "pc_read_pair";
+      CoverPcReadSame: return "pc_read_same";
       default: return "unknown";
     endcase
   endfunction
