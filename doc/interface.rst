@@ -54,24 +54,25 @@ Ports
      - kind, FTQ index, halfword offset, taken, target
    * - ``commit_valid_i``
      - in
-     - logic
-     - commit of the oldest block
+     - logic [C-1:0]
+     - bit 0 commits the oldest uncommitted block, bit 1 the block after it in the same cycle
+       (C = ``CommitWidth``, 2)
    * - ``commit_idx_i``
      - in
      - ``sq_ftq_idx_t``
-     - FTQ index of the committed block
+     - FTQ index of the oldest uncommitted block
    * - ``pc_rd_idx_i``
      - in
-     - ``sq_ftq_idx_t``
-     - FTQ PC read index
+     - ``sq_ftq_idx_t`` [C-1:0]
+     - FTQ PC read index of each lane
    * - ``pc_rd_start_o``
      - out
-     - ``sq_vaddr_t``
-     - start PC of the block read, one cycle after the index
+     - ``sq_vaddr_t`` [C-1:0]
+     - start PC of the block read on each lane, one cycle after its index
    * - ``pc_rd_next_o``
      - out
-     - ``sq_vaddr_t``
-     - predicted next PC of that block, one cycle after the index
+     - ``sq_vaddr_t`` [C-1:0]
+     - predicted next PC of that block, one cycle after its index
    * - ``fence_i_i``
      - in
      - logic
@@ -257,15 +258,29 @@ that is in flight on AXI, and the refilled line is still installed unless fence.
 Commit port and FTQ PC read
 ---------------------------
 
-The back end commits blocks in FTQ order, at most one per cycle, with ``commit_idx_i`` equal to the
-oldest uncommitted index. Every allocated block is committed exactly once or squashed exactly once.
-Commit and redirect may come in the same cycle, as long as the redirect does not name the
-committed block or an older one. Commits never wait.
+The back end commits blocks in FTQ order, up to two per cycle. ``commit_idx_i`` is always the
+oldest uncommitted index. Bit 0 of ``commit_valid_i`` commits that block, and bit 1 commits the
+block after it (``commit_idx_i + 1``, modulo the FTQ size) in the same cycle. Bit 1 may be set only
+together with bit 0, and only when that next block has been delivered too. Every allocated block is
+committed exactly once or squashed exactly once. Commits never wait.
 
-``pc_rd_start_o`` and ``pc_rd_next_o`` give, one cycle after ``pc_rd_idx_i`` is sampled, the block's
-start PC and its predicted next PC. For the youngest block in the FTQ the predicted next PC is the
-PC of the block that the predictor will allocate next. An index that is not allocated returns an
-unspecified value.
+For example, with blocks 46 and 47 delivered in the large build, ``commit_valid_i`` = 0b11 and
+``commit_idx_i`` = 46 commit both, and the oldest uncommitted index in the next cycle is 0.
+
+The PC read port has two lanes, which work alike and independently. On each lane,
+``pc_rd_start_o`` and ``pc_rd_next_o`` give, one cycle after that lane's ``pc_rd_idx_i`` is
+sampled, the block's start PC and its predicted next PC. For the youngest block in the FTQ the
+predicted next PC is the PC of the block that the predictor will allocate next. An index that is
+not allocated returns an unspecified value. The two lanes may name any two blocks, in either
+order, or the same block, and both then return the same values.
+
+A commit does not free the block's entry. The entry stays allocated until its predictor update
+has been read, which happens in commit order and for one block per cycle, so a block that is
+committed in the cycle its index is sampled, on either commit lane, is still returned in full. An
+entry is freed at the earliest in the cycle after its commit, and the allocation that reuses it
+writes the start PC at the next edge at the earliest. A block whose entry is freed in the cycle its
+index is sampled therefore still returns its own start PC, and its next PC is the start PC of the
+block after it, or the S0 PC when no block follows.
 
 Fences and context
 ------------------
@@ -462,7 +477,11 @@ Requests that meet
    * - sfence.vma or a context change and an outstanding TLB request
      - the response is dropped and the request is sent again
    * - commit and redirect in the same cycle
-     - both take effect; the redirect must name a block younger than the committed one
+     - both take effect; the redirect must name a block younger than every block committed in
+       that cycle, so with two commits it names neither of them
+   * - commit and PC read of the same block
+     - the read returns the block's values, on either lane, whether the block is committed or
+       its entry freed in the cycle the index is sampled
    * - predictor update and prediction read of the same SRAM bank
      - the prediction read goes first; the update waits for a free cycle of its bank, and after
        eight cycles holds S0 for one cycle, in which no prediction read is made

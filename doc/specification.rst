@@ -829,9 +829,21 @@ if fetch had already taken ``k``, so that ``k`` is fetched again with its final 
    * - back-end Replay, Trap
      - the halfword before the named offset; a block truncated at or before its start is empty
 
-Commits arrive in order and never wait. The update pointer trails the commit pointer, reading the
+Commits arrive in order and never wait. The back end commits up to two blocks per cycle
+(``CommitWidth``), the oldest uncommitted block and the one after it, so the commit pointer moves
+by zero, one or two entries in a cycle. The update pointer trails the commit pointer, reading the
 metadata of each committed block when its bank is free, and entries between the two stay allocated.
 An empty block, or one without a pre-decode summary, sends no update.
+
+The update path still takes one committed block per cycle. The update pointer frees at most one
+entry per cycle, and the FTQ sends at most one update per cycle, so after a run of double commits
+the committed blocks wait between the two pointers and the update pointer catches up one block at a
+time. This holds until the metadata is reorganized for two updates per cycle together with the
+prediction of block pairs.
+
+The PC read port has two lanes (``CommitWidth``), so the back end can check the targets of two
+delivered blocks per cycle. Each lane reads the start PC of its block and of the following entry,
+or the S0 PC for the youngest block, from the flop arrays, as the single port did.
 
 Fetch pipeline
 --------------
@@ -1113,7 +1125,7 @@ are scored at the design's update timing, because the design predicts up to 48 b
 their commit. A block is predicted from tables that hold the updates of exactly those blocks whose
 commit cycle plus a fixed commit-to-table latency L came before the block's allocation cycle. The
 allocation cycle is the clock edge at which the block is allocated in the FTQ (S0), and the commit
-cycle is the edge that samples the block's index on the commit port. L is 6 cycles, and the model
+cycle is the edge at which the commit port commits the block, on either lane. L is 6 cycles, and the model
 names it ``CommitToTableLatency``. A block of the model takes the allocation cycle of the FTQ entry
 that holds its first instruction and the commit cycle of the entry that holds its last. The gshare
 is scored the same way, each branch with the cycles of its own FTQ entry. Only the tables wait. The
