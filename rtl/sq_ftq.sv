@@ -58,17 +58,17 @@ module sq_ftq
     output logic          restore_taken_o,
     output logic          restore_empty_o,
 
-    // Commit and predictor update
-    input  logic            commit_valid_i,
-    input  sq_ftq_idx_t     commit_idx_i,
-    output sq_pred_update_t update_o,
-    output logic            retire_valid_o,
-    output sq_ftq_ptr_t     retire_ptr_o,
+    // Commit of up to two blocks, and predictor update
+    input  logic            [CommitWidth-1:0] commit_valid_i,
+    input  sq_ftq_idx_t                       commit_idx_i,
+    output sq_pred_update_t                   update_o,
+    output logic                              retire_valid_o,
+    output sq_ftq_ptr_t                       retire_ptr_o,
 
-    // PC read port
-    input  sq_ftq_idx_t pc_rd_idx_i,
-    output sq_vaddr_t   pc_rd_start_o,
-    output sq_vaddr_t   pc_rd_next_o,
+    // PC read lanes
+    input  sq_ftq_idx_t [CommitWidth-1:0] pc_rd_idx_i,
+    output sq_vaddr_t   [CommitWidth-1:0] pc_rd_start_o,
+    output sq_vaddr_t   [CommitWidth-1:0] pc_rd_next_o,
 
     output sq_ftq_idx_t head_o
 );
@@ -84,6 +84,7 @@ module sq_ftq
   localparam int unsigned BankDepth = Entries / MetaBanks;
   localparam int unsigned BankAddrBits = (BankDepth > 1) ? $clog2(BankDepth) : 1;
   localparam int unsigned DistBits = FtqIdxBits + 1;
+  localparam int unsigned CommitCountBits = $clog2(CommitWidth + 1);
 
   // Stored forms with offsets cut to the packet size
   typedef logic [HwIdxBits-1:0] hw_idx_t;
@@ -218,10 +219,8 @@ module sq_ftq
   // Array rows of the pointers and ports
   sq_ftq_idx_t ifu_following;
   sq_ftq_idx_t update_following;
-  sq_ftq_idx_t pc_rd_following;
   sq_ftq_idx_t update_out_idx;
   ptr_t retire_ptr_q;
-  sq_ftq_idx_t pc_rd_idx_q;
   entry_t bpu_entry;
   entry_t ifu_entry;
   entry_t ifu_following_entry;
@@ -231,8 +230,6 @@ module sq_ftq
   entry_t update_ptr_entry;
   entry_t update_entry;
   entry_t update_following_entry;
-  entry_t pc_rd_entry;
-  entry_t pc_rd_following_entry;
 
   // A row past the last entry reads as zero, so that no read of the arrays is undefined. The
   // assertions below keep every index that the queue produces in range.
@@ -242,7 +239,6 @@ module sq_ftq
 
   assign ifu_following = sq_ftq_next(ifu_q.idx, Entries);
   assign update_following = sq_ftq_next(update_out_idx, Entries);
-  assign pc_rd_following = sq_ftq_next(pc_rd_idx_q, Entries);
   assign bpu_entry = bpu_q.idx[EntryBits-1:0];
   assign ifu_entry = ifu_q.idx[EntryBits-1:0];
   assign ifu_following_entry = ifu_following[EntryBits-1:0];
@@ -252,8 +248,6 @@ module sq_ftq
   assign update_ptr_entry = update_ptr_q.idx[EntryBits-1:0];
   assign update_entry = update_out_idx[EntryBits-1:0];
   assign update_following_entry = update_following[EntryBits-1:0];
-  assign pc_rd_entry = pc_rd_idx_q[EntryBits-1:0];
-  assign pc_rd_following_entry = pc_rd_following[EntryBits-1:0];
 
   // Allocation and bypass. Both handshakes open one cycle after reset, from a reset flop.
   logic live_q;
@@ -698,7 +692,23 @@ module sq_ftq
     end
   end
 
-  assign head_d = commit_valid_i ? ptr_next(head_q) : head_q;
+  // Commits of this cycle. Lane 1 only ever comes with lane 0, so the count is the head's step.
+  logic [CommitCountBits-1:0] commit_count;
+
+  always_comb begin
+    commit_count = '0;
+    for (int lane = 0; lane < CommitWidth; lane++) begin
+      commit_count = commit_count + CommitCountBits'(commit_valid_i[lane]);
+    end
+  end
+
+  always_comb begin
+    head_d = head_q;
+    for (int lane = 0; lane < CommitWidth; lane++) begin
+      if (CommitCountBits'(lane) < commit_count) head_d = ptr_next(head_d);
+    end
+  end
+
   assign update_ptr_d = (update_read || update_skip) ? ptr_next(update_ptr_q) : update_ptr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -758,21 +768,30 @@ module sq_ftq
     update_o.meta = bank_rdata[update_out_idx[MetaBankBits-1:0]];
   end
 
-  // PC read port. Only the index is registered: the arrays and the S0 PC are flops, and both
-  // outputs then show the entry as it stands after the sampling edge.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) pc_rd_idx_q <= '0;
-    else pc_rd_idx_q <= pc_rd_idx_i;
-  end
+  // PC read lanes. Only the index is registered: the arrays and the S0 PC are flops, and both
+  // outputs then show the entry as it stands after the sampling edge. An entry freed at that edge
+  // still holds its block, because the allocation that reuses it writes one edge later.
+  sq_ftq_idx_t [CommitWidth-1:0] pc_rd_idx_q;
 
-  assign pc_rd_start_o = {(fits(pc_rd_entry) ? start_pc_q[pc_rd_entry] : '0), 1'b0};
-  assign pc_rd_next_o = next_pc_of(
-      pc_rd_following,
-      bpu_q.idx,
-      alloc_pc_i,
-      (fits(
-          pc_rd_following_entry) ? start_pc_q[pc_rd_following_entry] : '0)
-  );
+  for (genvar lane = 0; lane < CommitWidth; lane++) begin : g_pc_rd
+    sq_ftq_idx_t following;
+    entry_t entry;
+    entry_t following_entry;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) pc_rd_idx_q[lane] <= '0;
+      else pc_rd_idx_q[lane] <= pc_rd_idx_i[lane];
+    end
+
+    assign following = sq_ftq_next(pc_rd_idx_q[lane], Entries);
+    assign entry = pc_rd_idx_q[lane][EntryBits-1:0];
+    assign following_entry = following[EntryBits-1:0];
+
+    assign pc_rd_start_o[lane] = {(fits(entry) ? start_pc_q[entry] : '0), 1'b0};
+    assign pc_rd_next_o[lane] = next_pc_of(
+        following, bpu_q.idx, alloc_pc_i, (fits(following_entry) ? start_pc_q[following_entry] : '0)
+    );
+  end
 
   // Assertions
   logic [  DistBits-1:0] head_dist_update;
@@ -831,8 +850,14 @@ module sq_ftq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       update_ptr_q.idx < FtqIdxBits'(Entries) && head_q.idx < FtqIdxBits'(Entries) &&
       ifu_q.idx < FtqIdxBits'(Entries) && bpu_q.idx < FtqIdxBits'(Entries) &&
-      update_out_idx < FtqIdxBits'(Entries) && pc_rd_idx_q < FtqIdxBits'(Entries))
+      update_out_idx < FtqIdxBits'(Entries))
   else $error("FTQ pointer out of range");
+
+  for (genvar lane = 0; lane < CommitWidth; lane++) begin : g_pc_rd_check
+    a_pc_rd_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pc_rd_idx_q[lane] < FtqIdxBits'(Entries))
+    else $error("FTQ PC read lane %0d index out of range", lane);
+  end
 
   a_port_index_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -849,8 +874,28 @@ module sq_ftq
 
   a_commit_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      commit_valid_i |-> commit_idx_i == head_q.idx && ifu_dist_head != '0)
-  else $error("FTQ commit of %0d is not the fetched head %0d", commit_idx_i, head_q.idx);
+      commit_valid_i != '0 |-> commit_idx_i == head_q.idx)
+  else $error("FTQ commit of %0d is not the head %0d", commit_idx_i, head_q.idx);
+
+  for (genvar lane = 1; lane < CommitWidth; lane++) begin : g_commit_lane_check
+    a_commit_lanes_in_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        commit_valid_i[lane] |-> commit_valid_i[lane-1])
+    else $error("FTQ commit on lane %0d without lane %0d", lane, lane - 1);
+  end
+
+  a_commit_allocated :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) DistBits'(commit_count) <= bpu_dist_head)
+  else $error("FTQ commits %0d blocks with %0d allocated", commit_count, bpu_dist_head);
+
+  a_commit_fetched :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) DistBits'(commit_count) <= ifu_dist_head)
+  else $error("FTQ commits %0d blocks with %0d fetched", commit_count, ifu_dist_head);
+
+  a_commit_redirect_younger :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      redirect_i.valid && commit_count != '0 |-> FtqIdxBits'(commit_count) <= redirect_age)
+  else $error("FTQ redirect names entry %0d, which is committed in the same cycle", redirect_idx);
 
   a_redirect_in_flight :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -958,6 +1003,16 @@ module sq_ftq
   int unsigned committed_count_q;
   int unsigned squashed_count_q;
   int unsigned live_count;
+  entry_t [CommitWidth-1:0] commit_entry;
+
+  always_comb begin
+    sq_ftq_idx_t idx;
+    idx = head_q.idx;
+    for (int lane = 0; lane < CommitWidth; lane++) begin
+      commit_entry[lane] = idx[EntryBits-1:0];
+      idx = sq_ftq_next(idx, Entries);
+    end
+  end
 
   always_comb begin
     live_count = 0;
@@ -982,10 +1037,12 @@ module sq_ftq
         if (squash_mask[e]) shadow_q[e] <= ShadowFree;
       end
       if (update_read || update_skip) shadow_q[update_ptr_entry] <= ShadowFree;
-      if (commit_valid_i) shadow_q[head_q.idx[EntryBits-1:0]] <= ShadowCommitted;
+      for (int lane = 0; lane < CommitWidth; lane++) begin
+        if (CommitCountBits'(lane) < commit_count) shadow_q[commit_entry[lane]] <= ShadowCommitted;
+      end
       if (alloc_fire) shadow_q[bpu_entry] <= ShadowLive;
       allocated_count_q <= allocated_count_q + (alloc_fire ? 1 : 0);
-      committed_count_q <= committed_count_q + (commit_valid_i ? 1 : 0);
+      committed_count_q <= committed_count_q + int'(commit_count);
       squashed_count_q  <= squashed_count_q + $countones(squash_mask);
     end
   end
@@ -995,10 +1052,12 @@ module sq_ftq
       alloc_fire |-> shadow_q[bpu_entry] == ShadowFree)
   else $error("FTQ allocates entry %0d that is still in use", bpu_q.idx);
 
-  a_shadow_commit_live :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      commit_valid_i |-> shadow_q[head_q.idx[EntryBits-1:0]] == ShadowLive)
-  else $error("FTQ commits entry %0d that is not live", head_q.idx);
+  for (genvar lane = 0; lane < CommitWidth; lane++) begin : g_shadow_commit
+    a_shadow_commit_live :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        CommitCountBits'(lane) < commit_count |-> shadow_q[commit_entry[lane]] == ShadowLive)
+    else $error("FTQ commits entry %0d on lane %0d, which is not live", commit_entry[lane], lane);
+  end
 
   a_shadow_squash_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (squash_mask & ~shadow_live) == '0)

@@ -14,13 +14,13 @@ module sq_ifu_large
     // Back-end redirect and commit
     input logic redirect_valid_i,
     input sq_be_redirect_t redirect_i,
-    input logic commit_valid_i,
+    input logic [CommitWidth-1:0] commit_valid_i,
     input sq_ftq_idx_t commit_idx_i,
 
     // FTQ PC read
-    input  sq_ftq_idx_t pc_rd_idx_i,
-    output sq_vaddr_t   pc_rd_start_o,
-    output sq_vaddr_t   pc_rd_next_o,
+    input  sq_ftq_idx_t [CommitWidth-1:0] pc_rd_idx_i,
+    output sq_vaddr_t   [CommitWidth-1:0] pc_rd_start_o,
+    output sq_vaddr_t   [CommitWidth-1:0] pc_rd_next_o,
 
     // Fences and context
     input logic fence_i_i,

@@ -9,6 +9,7 @@ package sq_pkg;
   localparam int unsigned PpnBits = PaddrBits - PageBits;
   localparam int unsigned AsidBits = 16;
   localparam int unsigned FtqIdxBits = 6;
+  localparam int unsigned CommitWidth = 2;
   localparam int unsigned OffsetBits = 5;
   localparam int unsigned HwBits = 4;
   localparam int unsigned MaxFetchHalfwords = 16;
