@@ -38,12 +38,12 @@ module tb;
   logic fetch_valid;
   sq_fetch_block_t fetch_block;
   logic fetch_ready;
-  logic commit_valid;
+  logic [CommitWidth-1:0] commit_valid;
   sq_ftq_idx_t commit_idx;
   sq_pred_update_t update;
-  sq_ftq_idx_t pc_rd_idx;
-  sq_vaddr_t pc_rd_start;
-  sq_vaddr_t pc_rd_next;
+  sq_ftq_idx_t [CommitWidth-1:0] pc_rd_idx;
+  sq_vaddr_t [CommitWidth-1:0] pc_rd_start;
+  sq_vaddr_t [CommitWidth-1:0] pc_rd_next;
   sq_ftq_idx_t head;
   logic restore_valid;
   logic restore_from_s2;
@@ -127,11 +127,13 @@ module tb;
   int p_alloc;
   int p_fetch;
   int p_commit;
+  int p_pair;
   sq_vaddr_t loop_pc[LoopBlocks];
 
-  // PC read probe sampled at the last edge
-  bit probe_valid;
-  int unsigned probe_serial;
+  // PC read probes sampled at the last edge, one per lane
+  bit [CommitWidth-1:0] probe_valid;
+  int unsigned probe_serial[CommitWidth];
+  int unsigned committed_serial[$];
 
   // Handshakes open one cycle after reset
   bit model_live;
@@ -167,6 +169,13 @@ module tb;
   int n_fetch_s0_next;
   int n_squashed;
   int n_commits;
+  int n_pair_commits;
+  int n_pair_redirects;
+  int n_probe_lane[CommitWidth];
+  int n_probe_same;
+  int n_probe_committed;
+  int n_probe_pending;
+  int n_probe_freed;
   int n_restores;
   int n_restore_meta;
   int n_restore_bits;
@@ -342,9 +351,9 @@ module tb;
     bit f2_fire;
     int unsigned f2_serial;
     bit summary_sent;
-    bit commit;
-    int unsigned probe_serial;
-    bit probe_valid;
+    int commits;
+    int unsigned probe_serial[CommitWidth];
+    bit [CommitWidth-1:0] probe_valid;
   } stimulus_t;
 
   stimulus_t stim;
@@ -363,7 +372,7 @@ module tb;
     pd_summary_idx = '0;
     pd_summary = '0;
     fetch_ready = 1'b0;
-    commit_valid = 1'b0;
+    commit_valid = '0;
     commit_idx = '0;
     pc_rd_idx = '0;
   endtask
@@ -372,7 +381,13 @@ module tb;
   task automatic drive();
     int candidates[$];
     int pos;
-    stim = '{src: SqSrcNone, kind: SqRedirMispredict, target: '0, default: 0};
+    stim = '{
+        src: SqSrcNone,
+        kind: SqRedirMispredict,
+        target: '0,
+        probe_serial: '{default: 0},
+        default: 0
+    };
     idle_inputs();
 
     // Back-end redirect on a delivered block with micro-ops left
@@ -511,26 +526,45 @@ module tb;
 
     fetch_ready = $urandom_range(99) < p_fetch;
 
-    // In-order commit of a delivered head block
-    if (live.size() > 0 && !commit_stall && delivered(
-            live[0]
-        ) && $urandom_range(
-            99
-        ) < p_commit && !(stim.redirect_valid && stim.redirect_serial == live[0].serial)) begin
-      stim.commit  = 1'b1;
-      commit_valid = 1'b1;
-      commit_idx   = live[0].idx;
+    // In-order commit of up to two delivered blocks. A redirect in the same cycle must name a
+    // block younger than every one committed.
+    while (stim.commits < CommitWidth && stim.commits < live.size() && !commit_stall &&
+           delivered(live[stim.commits]) &&
+           !(stim.redirect_valid && stim.redirect_serial == live[stim.commits].serial) &&
+           $urandom_range(99) < (stim.commits == 0 ? p_commit : p_pair)) begin
+      commit_valid[stim.commits] = 1'b1;
+      stim.commits++;
     end
+    if (stim.commits > 0) commit_idx = live[0].idx;
 
-    // PC read of a random live entry
-    if (live.size() > 0) begin
-      pos = $urandom_range(live.size() - 1);
-      if (loop_mode && live.size() == Entries) pos = live.size() - 1;
-      pc_rd_idx = live[pos].idx;
-      stim.probe_valid = 1'b1;
-      stim.probe_serial = live[pos].serial;
-    end else begin
-      pc_rd_idx = sq_ftq_idx_t'($urandom_range(Entries - 1));
+    // PC reads on both lanes: a random live block, a block committed in this cycle, a committed
+    // block whose entry may be freed in this cycle, or the other lane's block
+    for (int lane = 0; lane < CommitWidth; lane++) begin
+      int choice;
+      choice = $urandom_range(9);
+      if (lane > 0 && choice == 0 && stim.probe_valid[0]) begin
+        pc_rd_idx[lane] = pc_rd_idx[0];
+        stim.probe_valid[lane] = 1'b1;
+        stim.probe_serial[lane] = stim.probe_serial[0];
+      end else if (choice <= 2 && stim.commits > 0) begin
+        pos = $urandom_range(stim.commits - 1);
+        pc_rd_idx[lane] = live[pos].idx;
+        stim.probe_valid[lane] = 1'b1;
+        stim.probe_serial[lane] = live[pos].serial;
+      end else if (choice <= 4 && pending.size() > 0) begin
+        pos = $urandom_range(pending.size() - 1);
+        pc_rd_idx[lane] = pending[pos].idx;
+        stim.probe_valid[lane] = 1'b1;
+        stim.probe_serial[lane] = pending[pos].serial;
+      end else if (live.size() > 0) begin
+        pos = $urandom_range(live.size() - 1);
+        if (loop_mode && live.size() == Entries) pos = live.size() - 1;
+        pc_rd_idx[lane] = live[pos].idx;
+        stim.probe_valid[lane] = 1'b1;
+        stim.probe_serial[lane] = live[pos].serial;
+      end else begin
+        pc_rd_idx[lane] = sq_ftq_idx_t'($urandom_range(Entries - 1));
+      end
     end
   endtask
 
@@ -582,24 +616,48 @@ module tb;
     if (fetch_fire && bypass) n_bypass++;
     if (fetch_fire && !bypass && fetched + 1 == live.size()) n_fetch_s0_next++;
 
-    // PC read port for the index sampled at the last edge
-    if (probe_valid) begin
-      int p;
-      p = live_pos(probe_serial);
-      if (p >= 0) begin
-        sq_vaddr_t expected_next;
-        expected_next = (p + 1 < live.size()) ? live[p+1].start_pc : s0_pc;
-        if (pc_rd_start !== live[p].start_pc) fail("PC read start PC wrong");
-        if (pc_rd_next !== expected_next) begin
-          fail($sformatf("PC read next %h, expected %h", pc_rd_next, expected_next));
-        end
-        if (live.size() == Entries && p == Entries - 1) begin
-          // Youngest entry of a full queue: its following row holds the oldest block
-          if (s0_pc == live[0].start_pc) fail("R4 probe cannot tell S0 PC from the oldest block");
-          n_r4++;
+    // PC read lanes for the indices sampled at the last edge. Committed blocks stay in their
+    // entries until their update is read, and an entry freed at that edge is rewritten one edge
+    // later at the earliest, so a block with a summary that is still pending is checked too. One
+    // without a summary may have been freed long before, and its read is unspecified.
+    for (int lane = 0; lane < CommitWidth; lane++) begin
+      if (probe_valid[lane]) begin
+        entry_t order[$];
+        int p;
+        order = {pending, live};
+        p = -1;
+        foreach (order[q]) if (order[q].serial == probe_serial[lane]) p = q;
+        if (p >= 0 && p < pending.size() && !order[p].pd_valid) p = -1;
+        if (p >= 0) begin
+          sq_vaddr_t expected_next;
+          expected_next = (p + 1 < order.size()) ? order[p+1].start_pc : s0_pc;
+          n_probe_lane[lane]++;
+          if (pc_rd_start[lane] !== order[p].start_pc) begin
+            fail($sformatf("PC read lane %0d start %h, expected %h", lane, pc_rd_start[lane],
+                           order[p].start_pc));
+          end
+          if (pc_rd_next[lane] !== expected_next) begin
+            fail($sformatf("PC read lane %0d next %h, expected %h", lane, pc_rd_next[lane],
+                           expected_next));
+          end
+          if (p < pending.size()) n_probe_pending++;
+          foreach (committed_serial[c]) if (committed_serial[c] == probe_serial[lane]) n_probe_committed++;
+          if (update.valid === 1'b1 && p < pending.size()) begin
+            // The update of this cycle is that of the first pending block with a summary
+            int first;
+            first = 0;
+            while (first < pending.size() && !pending[first].pd_valid) first++;
+            if (first == p) n_probe_freed++;
+          end
+          if (live.size() == Entries && p == pending.size() + Entries - 1) begin
+            // Youngest entry of a full queue: its following row holds the oldest block
+            if (s0_pc == live[0].start_pc) fail("R4 probe cannot tell S0 PC from the oldest block");
+            n_r4++;
+          end
         end
       end
     end
+    if (probe_valid[0] && probe_valid[1] && probe_serial[0] == probe_serial[1]) n_probe_same++;
 
     // Checkpoint restore of the redirect at the last edge
     if (restore_valid !== expect_restore.valid) begin
@@ -780,9 +838,15 @@ module tb;
       s0_pc = stim.target;
     end
 
-    if (stim.commit) begin
+    committed_serial.delete();
+    for (int c = 0; c < stim.commits; c++) begin
+      committed_serial.push_back(live[0].serial);
       pending.push_back(live.pop_front());
       n_commits++;
+    end
+    if (stim.commits == CommitWidth) begin
+      n_pair_commits++;
+      if (stim.redirect_valid) n_pair_redirects++;
     end
 
     // BPU stages
@@ -808,7 +872,8 @@ module tb;
     s0_pc = boot_pc;
     s1_valid = 1'b0;
     s2_stage_valid = 1'b0;
-    probe_valid = 1'b0;
+    probe_valid = '0;
+    committed_serial.delete();
     model_live = 1'b0;
     expect_restore = '{default: 0};
   endtask
@@ -895,6 +960,7 @@ module tb;
     commit_stall = 1'b0;
     p_fetch = 100;
     p_commit = 100;
+    p_pair = 100;
     for (int i = 0; i < 400 && (live.size() > 0 || i < 100); i++) run_cycle();
     foreach (pending[p]) begin
       if (pending[p].pd_valid) fail($sformatf("entry %0d never sent its update", pending[p].idx));
@@ -920,6 +986,7 @@ module tb;
     p_alloc  = 85;
     p_fetch  = 70;
     p_commit = 60;
+    p_pair = 50;
     model_reset(random_pc());
     repeat (3) @(negedge clk);
     apply_reset(random_pc());
@@ -930,6 +997,7 @@ module tb;
         p_alloc  = $urandom_range(100, 40);
         p_fetch  = $urandom_range(100, 30);
         p_commit = $urandom_range(100, 20);
+        p_pair = $urandom_range(100, 0);
       end
       if ($urandom_range(299) == 0) commit_stall = 1'b1;
       else if (commit_stall && $urandom_range(79) == 0) commit_stall = 1'b0;
@@ -950,6 +1018,7 @@ module tb;
     if (live.size() != Entries) fail("loop did not fill the queue");
     commit_stall = 1'b0;
     p_commit = 50;
+    p_pair = 50;
     for (int i = 0; i < 4 * Entries; i++) run_cycle();
     loop_mode = 1'b0;
     no_redirects = 1'b0;
@@ -976,6 +1045,14 @@ module tb;
     require("allocations ignored", n_alloc_ignored, 5);
     require("squashed entries", n_squashed, 100);
     require("commits", n_commits, 1000);
+    require("double commits", n_pair_commits, 500);
+    require("double commits beside a redirect", n_pair_redirects, 10);
+    require("checked PC reads on lane 0", n_probe_lane[0], 5000);
+    require("checked PC reads on lane 1", n_probe_lane[1], 5000);
+    require("PC reads of one block on both lanes", n_probe_same, 100);
+    require("PC reads of a block committed as sampled", n_probe_committed, 500);
+    require("PC reads of a committed block still held", n_probe_pending, 500);
+    require("PC reads of a block freed as sampled", n_probe_freed, 50);
     require("resets", n_resets, 3);
     require("restores", n_restores, 100);
     require("restores with a checked checkpoint", n_restore_meta, 50);
