@@ -12,8 +12,8 @@ module sq_tb_hist_commit_check
     input sq_vaddr_t       alloc_pc_i,
     input logic            alloc_ready_o,
     input sq_ftq_idx_t     alloc_idx_o,
-    input logic            commit_valid_i,
-    input sq_ftq_idx_t     commit_idx_i,
+    input logic            [CommitWidth-1:0] commit_valid_i,
+    input sq_ftq_idx_t                       commit_idx_i,
     input sq_redirect_t    redirect_i,
     input sq_pred_update_t update_o
 );
@@ -117,12 +117,16 @@ module sq_tb_hist_commit_check
         emptied[alloc_idx_o]  = 0;
       end
       if (empties(redirect_i)) emptied[redirect_i.ftq_idx] = 1;
-      if (commit_valid_i) begin
-        design_commit_t seen;
-        seen.idx     = int'(commit_idx_i);
-        seen.start   = start_pc[commit_idx_i];
-        seen.emptied = emptied[commit_idx_i];
-        design_commits.push_back(seen);
+      for (int lane = 0; lane < CommitWidth; lane++) begin
+        if (commit_valid_i[lane]) begin
+          design_commit_t seen;
+          sq_ftq_idx_t idx;
+          idx = sq_ftq_idx_t'((int'(commit_idx_i) + lane) % Cfg.FtqEntries);
+          seen.idx     = int'(idx);
+          seen.start   = start_pc[idx];
+          seen.emptied = emptied[idx];
+          design_commits.push_back(seen);
+        end
       end
     end
   end
