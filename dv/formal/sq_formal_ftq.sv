@@ -1,8 +1,10 @@
 // Proof harness of the fetch target queue.
-// The harness plays S0, fetch and a back end that commits in order and redirects only to blocks it
-// has been given, and tags every block by its start PC. It keeps each entry's block (live, fetched,
-// committed, updated) and checks that allocation and fetch follow the pointer order, that no live
-// block is overwritten, and that commit updates come in commit order, at most once per block.
+// The harness plays S0, fetch and a back end that commits up to two blocks per cycle in order and
+// redirects only to blocks it has been given, and tags every block by its start PC. It keeps each
+// entry's block (live, fetched, committed, retired, updated) and checks that allocation and fetch
+// follow the pointer order, that no live block is overwritten before it has retired, that every
+// committed block retires once, in commit order, and that commit updates come in commit order, at
+// most once per block.
 // S2 reports every block two cycles after its allocation unless a redirect squashed it.
 // Pre-decode redirects and overrides are left out, and in the proof the metadata SRAM reads back
 // anything.
@@ -13,17 +15,17 @@ module sq_formal_ftq
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                 alloc_valid_i,
-    input logic                 fetch_ready_i,
-    input logic                 redirect_valid_i,
-    input sq_redir_kind_e       redirect_kind_i,
-    input logic           [1:0] redirect_idx_i,
-    input logic           [3:0] redirect_offset_i,
-    input logic                 redirect_taken_i,
-    input logic                 summary_valid_i,
-    input logic           [1:0] summary_idx_i,
-    input sq_pd_summary_t       summary_i,
-    input logic                 commit_valid_i,
+    input logic                             alloc_valid_i,
+    input logic                             fetch_ready_i,
+    input logic                             redirect_valid_i,
+    input sq_redir_kind_e                   redirect_kind_i,
+    input logic           [            1:0] redirect_idx_i,
+    input logic           [            3:0] redirect_offset_i,
+    input logic                             redirect_taken_i,
+    input logic                             summary_valid_i,
+    input logic           [            1:0] summary_idx_i,
+    input sq_pd_summary_t                   summary_i,
+    input logic           [CommitWidth-1:0] commit_valid_i,
 
     output logic alloc_ready_o,
     output logic fetch_valid_o
@@ -42,6 +44,8 @@ module sq_formal_ftq
   sq_fetch_block_t fetch_block;
   sq_pred_update_t update;
   sq_ftq_idx_t head;
+  logic retire_valid;
+  sq_ftq_ptr_t retire_ptr;
   tag_t next_tag_q;
   entry_t commit_q;
   logic s2_valid;
@@ -72,6 +76,8 @@ module sq_formal_ftq
       .commit_valid_i    (commit_valid_i),
       .commit_idx_i      (sq_ftq_idx_t'(commit_q)),
       .update_o          (update),
+      .retire_valid_o    (retire_valid),
+      .retire_ptr_o      (retire_ptr),
       .head_o            (head)
   );
 
@@ -80,12 +86,14 @@ module sq_formal_ftq
   logic [Entries-1:0] fetched_q;
   logic [Entries-1:0] reported_q;
   logic [Entries-1:0] committed_q;
+  logic [Entries-1:0] retired_q;
   logic [Entries-1:0] updated_q;
   tag_t [Entries-1:0] tag_q;
   tag_t [Entries-1:0] order_q;
   tag_t commit_order_q;
   entry_t alloc_q;
   entry_t fetch_q;
+  entry_t retire_q;
 
   logic alloc_fire;
   logic fetch_fire;
@@ -95,12 +103,20 @@ module sq_formal_ftq
   logic [Entries-1:0] update_passes;
   tag_t update_tag;
   entry_t fetch_entry;
+  entry_t commit_next;
+  entry_t retire_entry;
+  logic [1:0] commit_count;
+  logic retire_frees_alloc;
 
   assign alloc_fire = alloc_valid_i && alloc_ready_o && !redirect_valid_i;
   assign fetch_fire = fetch_valid_o && fetch_ready_i && !redirect_valid_i;
   assign fetch_entry = entry_t'(fetch_block.ftq_idx);
   assign bypass_fetch = alloc_fire && fetch_fire && fetch_q == alloc_q;
   assign update_tag = tag_t'(update.pc[FtqTagBits:1]);
+  assign commit_next = commit_q + 1'b1;
+  assign commit_count = 2'(commit_valid_i[0]) + 2'(commit_valid_i[1]);
+  assign retire_entry = entry_t'(retire_ptr.idx);
+  assign retire_frees_alloc = retire_valid && retire_entry == alloc_q;
 
   // S1 and S2 of the blocks allocated in the last two cycles
   assign s2_valid = stage_valid_q[1];
@@ -155,6 +171,7 @@ module sq_formal_ftq
       fetched_q <= '0;
       reported_q <= '0;
       committed_q <= '0;
+      retired_q <= '0;
       updated_q <= '0;
       tag_q <= '0;
       order_q <= '0;
@@ -162,16 +179,25 @@ module sq_formal_ftq
       alloc_q <= '0;
       fetch_q <= '0;
       commit_q <= '0;
+      retire_q <= '0;
       next_tag_q <= '0;
     end else begin
       if (update.valid) updated_q <= updated_q | update_hit;
       if (s2_valid) reported_q[s2_entry] <= 1'b1;
-      if (commit_valid_i) begin
+      if (retire_valid) begin
+        retired_q[retire_entry] <= 1'b1;
+        retire_q <= retire_q + 1'b1;
+      end
+      if (commit_valid_i[0]) begin
         committed_q[commit_q] <= 1'b1;
         order_q[commit_q] <= commit_order_q;
-        commit_order_q <= commit_order_q + 1'b1;
-        commit_q <= commit_q + 1'b1;
       end
+      if (commit_valid_i[1]) begin
+        committed_q[commit_next] <= 1'b1;
+        order_q[commit_next] <= commit_order_q + 1'b1;
+      end
+      commit_order_q <= commit_order_q + tag_t'(commit_count);
+      commit_q <= commit_q + entry_t'(commit_count);
       if (redirect_valid_i) begin
         live_q  <= live_q & ~younger;
         alloc_q <= redirect_idx_i + 1'b1;
@@ -186,6 +212,7 @@ module sq_formal_ftq
           fetched_q[alloc_q] <= bypass_fetch;
           reported_q[alloc_q] <= 1'b0;
           committed_q[alloc_q] <= 1'b0;
+          retired_q[alloc_q] <= 1'b0;
           updated_q[alloc_q] <= 1'b0;
           tag_q[alloc_q] <= next_tag_q;
           alloc_q <= alloc_q + 1'b1;
@@ -206,12 +233,19 @@ module sq_formal_ftq
   end
 `endif
 
-  // The back end commits the oldest block once it has been fetched and reported by S2, and
-  // redirects only to such a block that it has not committed, never in the cycle of a commit
+  // The back end commits the oldest block, and with it the next one, once each has been fetched
+  // and reported by S2. It redirects only to such a block that it has not committed, and in the
+  // cycle of a commit only to a block younger than the committed ones.
   m_commit_fetched :
-  assume property (@(posedge clk_i) !rst_ni || !commit_valid_i ||
+  assume property (@(posedge clk_i) !rst_ni || !commit_valid_i[0] ||
       live_q[commit_q] && fetched_q[commit_q] && reported_q[commit_q] && !committed_q[commit_q] &&
-      !redirect_valid_i);
+      !(redirect_valid_i && redirect_idx_i == commit_q));
+
+  m_commit_pair_fetched :
+  assume property (@(posedge clk_i) !rst_ni || !commit_valid_i[1] ||
+      commit_valid_i[0] && live_q[commit_next] && fetched_q[commit_next] &&
+      reported_q[commit_next] && !committed_q[commit_next] &&
+      !(redirect_valid_i && redirect_idx_i == commit_next));
 
   m_redirect_fetched :
   assume property (@(posedge clk_i) !rst_ni || !redirect_valid_i ||
@@ -230,7 +264,12 @@ module sq_formal_ftq
 
   a_ftq_no_overwrite :
   assert property (@(posedge clk_i) !rst_ni || !alloc_fire || !live_q[alloc_q] ||
-      committed_q[alloc_q]);
+      committed_q[alloc_q] && (retired_q[alloc_q] || retire_frees_alloc));
+
+  a_ftq_retire_once_in_order :
+  assert property (@(posedge clk_i) !rst_ni || !retire_valid ||
+      retire_entry == retire_q && live_q[retire_q] && committed_q[retire_q] &&
+      !retired_q[retire_q]);
 
   a_ftq_fetch_order :
   assert property (@(posedge clk_i) !rst_ni || !fetch_fire ||
@@ -245,6 +284,12 @@ module sq_formal_ftq
 
   a_ftq_head :
   assert property (@(posedge clk_i) !rst_ni || head == sq_ftq_idx_t'(commit_q));
+
+  c_ftq_commit_pair_beside_redirect :
+  cover property (@(posedge clk_i) rst_ni && commit_valid_i[1] && redirect_valid_i);
+
+  c_ftq_retire_after_pair :
+  cover property (@(posedge clk_i) rst_ni && retire_valid && committed_q == '1);
 
   c_ftq_update :
   cover property (@(posedge clk_i) rst_ni && update.valid && next_tag_q > tag_t'(6));
@@ -274,7 +319,12 @@ module sq_formal_ftq
   s_ftq_alloc_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc_fire |-> alloc_idx == sq_ftq_idx_t'(alloc_q) &&
-      (!live_q[alloc_q] || committed_q[alloc_q]));
+      (!live_q[alloc_q] || committed_q[alloc_q] && (retired_q[alloc_q] || retire_frees_alloc)));
+
+  s_ftq_retire_once_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      retire_valid |-> retire_entry == retire_q && live_q[retire_q] && committed_q[retire_q] &&
+      !retired_q[retire_q]);
 
   s_ftq_fetch_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -288,9 +338,11 @@ module sq_formal_ftq
 
   s_ftq_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      commit_valid_i |=> head == sq_ftq_idx_t'(entry_t'($past(
+      commit_valid_i != '0 |=> head == sq_ftq_idx_t'(entry_t'($past(
       commit_q
-  ) + 1'b1)));
+  ) + $past(
+      commit_count
+  ))));
 `endif
 
 endmodule

@@ -28,9 +28,11 @@ module sq_formal_ftq_dut
     output sq_fetch_block_t fetch_block_o,
     input  logic            fetch_ready_i,
 
-    input  logic            commit_valid_i,
-    input  sq_ftq_idx_t     commit_idx_i,
-    output sq_pred_update_t update_o,
+    input  logic            [CommitWidth-1:0] commit_valid_i,
+    input  sq_ftq_idx_t                       commit_idx_i,
+    output sq_pred_update_t                   update_o,
+    output logic                              retire_valid_o,
+    output sq_ftq_ptr_t                       retire_ptr_o,
 
     output sq_ftq_idx_t head_o
 );
@@ -66,6 +68,8 @@ module sq_formal_ftq_dut
       .commit_valid_i    (commit_valid_i),
       .commit_idx_i      (commit_idx_i),
       .update_o          (update_o),
+      .retire_valid_o    (retire_valid_o),
+      .retire_ptr_o      (retire_ptr_o),
       .pc_rd_idx_i       ('0),
       .pc_rd_start_o     (),
       .pc_rd_next_o      (),

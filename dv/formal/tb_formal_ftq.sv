@@ -18,10 +18,13 @@ module tb_formal_ftq;
   logic summary_valid;
   logic [1:0] summary_idx;
   sq_pd_summary_t summary;
-  logic commit_valid;
+  logic [CommitWidth-1:0] commit_valid;
   logic alloc_ready;
   logic fetch_valid;
   int unsigned commits;
+  int unsigned pairs;
+  int unsigned pairs_beside_redirect;
+  int unsigned retires;
   int unsigned redirects;
   int unsigned updates;
 
@@ -64,6 +67,9 @@ module tb_formal_ftq;
     {redirect_taken, summary_valid, summary_idx, summary, commit_valid} = '0;
     redirect_kind = SqRedirMispredict;
     commits = 0;
+    pairs = 0;
+    pairs_beside_redirect = 0;
+    retires = 0;
     redirects = 0;
     updates = 0;
     rst_n = 1'b0;
@@ -74,10 +80,13 @@ module tb_formal_ftq;
       fetch_ready = $urandom_range(3) != 0;
       oldest = u_harness.commit_q;
 
-      // Back end
-      commit_valid = rst_n && open_block(oldest) && $urandom_range(2) == 0;
+      // Back end: up to two commits, and a redirect to a block younger than both
+      commit_valid[0] = rst_n && open_block(oldest) && $urandom_range(2) == 0;
+      commit_valid[1] = commit_valid[0] && open_block(oldest + 1'b1) && $urandom_range(1) == 0;
       redirect_idx = 2'($urandom);
-      redirect_valid = rst_n && !commit_valid && open_block(redirect_idx) && $urandom_range(7) == 0;
+      redirect_valid = rst_n && open_block(redirect_idx) && $urandom_range(7) == 0 &&
+          !(commit_valid[0] && redirect_idx == oldest) &&
+          !(commit_valid[1] && redirect_idx == oldest + 1'b1);
       redirect_kind = sq_redir_kind_e'($urandom_range(3));
       redirect_offset = 4'($urandom);
       redirect_taken = 1'($urandom);
@@ -90,13 +99,19 @@ module tb_formal_ftq;
       summary = '0;
       summary.third = 1'($urandom);
 
-      if (commit_valid) commits++;
+      commits += $countones(commit_valid);
+      if (commit_valid[1]) pairs++;
+      if (commit_valid[1] && redirect_valid) pairs_beside_redirect++;
       if (redirect_valid) redirects++;
       #1;
       if (u_harness.update.valid) updates++;
+      if (u_harness.retire_valid) retires++;
     end
-    $display("FORMAL-TB ftq commits %0d, redirects %0d, updates %0d", commits, redirects, updates);
-    if (commits == 0 || redirects == 0 || updates == 0)
+    $display("FORMAL-TB ftq commits %0d (%0d pairs, %0d beside a redirect), redirects %0d,",
+             commits, pairs, pairs_beside_redirect, redirects);
+    $display("FORMAL-TB ftq retires %0d, updates %0d", retires, updates);
+    if (commits == 0 || pairs == 0 || pairs_beside_redirect == 0 || redirects == 0 ||
+        retires == 0 || updates == 0)
       $fatal(1, "FORMAL-TB ftq: stimulus too weak");
     $display("FORMAL-TB ftq PASS");
     $finish;
