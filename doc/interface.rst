@@ -274,13 +274,14 @@ predicted next PC is the PC of the block that the predictor will allocate next. 
 not allocated returns an unspecified value. The two lanes may name any two blocks, in either
 order, or the same block, and both then return the same values.
 
-A commit does not free the block's entry. The entry stays allocated until its predictor update
-has been read, which happens in commit order and for one block per cycle, so a block that is
-committed in the cycle its index is sampled, on either commit lane, is still returned in full. An
-entry is freed at the earliest in the cycle after its commit, and the allocation that reuses it
-writes the start PC at the next edge at the earliest. A block whose entry is freed in the cycle its
-index is sampled therefore still returns its own start PC, and its next PC is the start PC of the
-block after it, or the S0 PC when no block follows.
+A commit does not free the block's entry. The entry stays allocated until the FTQ has read the
+block's metadata for its predictor update, which happens in commit order and for one block per
+cycle, so a block committed at the edge that samples its index, on either commit lane, is returned
+in full. The entry is freed one edge after the commit at the earliest, and the allocation that
+reuses it writes the start PC one edge after that. A block whose entry is freed at the edge that
+samples its index therefore still returns its own start PC, and as its next PC the start PC of the
+block after it, or the S0 PC when no block follows. An index sampled after its entry was freed is
+not allocated, and its result is unspecified.
 
 Fences and context
 ------------------
