@@ -8,8 +8,8 @@ module sq_tb_backend
     parameter int unsigned DecodeWidth = 8,
     parameter int unsigned FetchBytes  = 32,
     parameter int unsigned FtqEntries  = 48,
-    parameter int unsigned CommitLanes = 1,
-    parameter int unsigned PcReadLanes = 1
+    parameter int unsigned CommitLanes = 2,
+    parameter int unsigned PcReadLanes = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -1189,7 +1189,7 @@ module sq_tb_backend
       uop_ready_o <= 1'b0;
       redirect_valid_o <= 1'b0;
       redirect_o <= '0;
-      commit_valid_o <= 1'b0;
+      commit_valid_o <= '0;
       commit_idx_o <= '0;
       pc_rd_idx_o <= '0;
       fence_i_o <= 1'b0;
@@ -1388,6 +1388,5 @@ module sq_tb_backend
   always @(posedge clk_i) begin
     if (!rst_ni && (|uop_valid_i)) sq_tb_error("micro-op valid during reset");
   end
-
 
 endmodule

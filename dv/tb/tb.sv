@@ -48,15 +48,11 @@ module tb;
   logic uop_ready;
   logic redirect_valid;
   sq_be_redirect_t redirect;
-  logic commit_valid;
+  logic [CommitWidth-1:0] commit_valid;
   sq_ftq_idx_t commit_idx;
-  sq_ftq_idx_t pc_rd_idx;
-  sq_vaddr_t pc_rd_start;
-  sq_vaddr_t pc_rd_next;
-  logic [CommitWidth-1:0] commit_lanes;
-  sq_ftq_idx_t [CommitWidth-1:0] pc_rd_idx_lanes;
-  sq_vaddr_t [CommitWidth-1:0] pc_rd_start_lanes;
-  sq_vaddr_t [CommitWidth-1:0] pc_rd_next_lanes;
+  sq_ftq_idx_t [CommitWidth-1:0] pc_rd_idx;
+  sq_vaddr_t [CommitWidth-1:0] pc_rd_start;
+  sq_vaddr_t [CommitWidth-1:0] pc_rd_next;
   logic fence_i;
   logic sfence_vma;
   sq_priv_e priv;
@@ -96,11 +92,11 @@ module tb;
       .uop_ready_i     (uop_ready),
       .redirect_valid_i(redirect_valid),
       .redirect_i      (redirect),
-      .commit_valid_i  (commit_lanes),
+      .commit_valid_i  (commit_valid),
       .commit_idx_i    (commit_idx),
-      .pc_rd_idx_i     (pc_rd_idx_lanes),
-      .pc_rd_start_o   (pc_rd_start_lanes),
-      .pc_rd_next_o    (pc_rd_next_lanes),
+      .pc_rd_idx_i     (pc_rd_idx),
+      .pc_rd_start_o   (pc_rd_start),
+      .pc_rd_next_o    (pc_rd_next),
       .fence_i_i       (fence_i),
       .sfence_vma_i    (sfence_vma),
       .priv_i          (priv),
@@ -123,17 +119,13 @@ module tb;
       .reg_rsp_o       (reg_rsp)
   );
 
-  // The back-end model commits and reads on lane 0 only, and lane 1 reads entry 0 every cycle
-  assign commit_lanes = {1'b0, commit_valid};
-  assign pc_rd_idx_lanes = {sq_ftq_idx_t'(0), pc_rd_idx};
-  assign pc_rd_start = pc_rd_start_lanes[0];
-  assign pc_rd_next = pc_rd_next_lanes[0];
-
   // Outside devices
   sq_tb_backend #(
       .DecodeWidth(DecodeWidth),
       .FetchBytes (Cfg.FetchBytes),
-      .FtqEntries (Cfg.FtqEntries)
+      .FtqEntries (Cfg.FtqEntries),
+      .CommitLanes(CommitWidth),
+      .PcReadLanes(CommitWidth)
   ) u_backend (
       .clk_i           (clk),
       .rst_ni          (rst_n),
