@@ -211,6 +211,7 @@ module sq_tb_backend
   u64_t penalty_target;
   int penalty_held[$];
   int commit_sampled;
+  int committed_held;
   bit wrong_path_bases[u64_t];
   longint unsigned penalty_start;
   time penalty_since;
@@ -304,6 +305,7 @@ module sq_tb_backend
     ended = 0;
     done = 0;
     penalty_armed = 0;
+    committed_held = 0;
     wrong_path_bases.delete();
     delivery_started = 0;
     delivery_count = 0;
@@ -650,11 +652,13 @@ module sq_tb_backend
   endfunction
 
   // FTQ entries held when block k + j of the target path is first due, in cycle j after the
-  // redirect. A commit sampled at the edge that starts that cycle still holds its entries, because
-  // the FTQ frees them only in the cycle after.
+  // redirect. Committed blocks still hold their entries until the FTQ frees them, at most one per
+  // cycle and at the earliest in the cycle after the commit, so a run of commit pairs leaves a
+  // backlog. We count the fewest entries that rule allows, so a target is excused as FTQ full
+  // only when the FTQ was surely full.
   function automatic void note_ftq_held();
     if (!penalty_armed || penalty_held.size() >= int'(FtqEntries)) return;
-    penalty_held.push_back(age(penalty_idx) + penalty_held.size() + 1 + commit_sampled);
+    penalty_held.push_back(age(penalty_idx) + penalty_held.size() + 1 + committed_held);
   endfunction
 
   // First correct micro-op after a back-end redirect, in block idx. The target goes by the path of
@@ -1211,6 +1215,7 @@ module sq_tb_backend
 
       // Commits and PC reads that this edge samples
       commit_sampled = $countones(commit_valid_o);
+      committed_held = ((committed_held > 0) ? committed_held - 1 : 0) + commit_sampled;
       if (commit_sampled == int'(CommitLanes) && CommitLanes > 1) begin
         sq_tb_cover_pkg::sq_tb_cover_hit(sq_tb_cover_pkg::CoverCommitPair);
         if (redirect_valid_o)
