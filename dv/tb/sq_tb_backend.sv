@@ -1159,6 +1159,31 @@ module sq_tb_backend
     end
   endfunction
 
+  // Two lanes that read consecutive blocks in one cycle: the older block's next PC is the younger
+  // block's start PC
+  function automatic void check_next_reads();
+    foreach (read_waiting[older]) begin
+      foreach (read_waiting[younger]) begin
+        automatic pc_read_t first = read_waiting[older];
+        automatic pc_read_t second = read_waiting[younger];
+        if (!first.valid || !second.valid || second.idx != next_index(first.idx)) continue;
+        if (first.generation != pc_generation[first.idx]) continue;
+        if (second.generation != pc_generation[second.idx]) continue;
+        sq_tb_cover_pkg::sq_tb_cover_hit(sq_tb_cover_pkg::CoverPcReadNext);
+        if (pc_rd_next_i[older] != pc_rd_start_i[younger]) begin
+          sq_tb_error($sformatf(
+                      "next PC %h of block %0d on lane %0d differs from start PC %h of block %0d",
+                      pc_rd_next_i[older],
+                      first.idx,
+                      older,
+                      pc_rd_start_i[younger],
+                      second.idx
+                      ));
+        end
+      end
+    end
+  endfunction
+
   function automatic int reads_issued();
     int count = 0;
     foreach (read_issued[lane]) count += int'(read_issued[lane].valid);
@@ -1185,6 +1210,7 @@ module sq_tb_backend
     if (PcReadLanes > 1) begin
       sq_tb_cover_pkg::sq_tb_cover_watch(sq_tb_cover_pkg::CoverPcReadPair);
       sq_tb_cover_pkg::sq_tb_cover_watch(sq_tb_cover_pkg::CoverPcReadSame);
+      sq_tb_cover_pkg::sq_tb_cover_watch(sq_tb_cover_pkg::CoverPcReadNext);
     end
   end
 
@@ -1233,6 +1259,7 @@ module sq_tb_backend
         end
       end
       check_same_reads();
+      check_next_reads();
       foreach (read_waiting[lane]) begin
         read_waiting[lane] = read_issued[lane];
         read_issued[lane].valid = 0;

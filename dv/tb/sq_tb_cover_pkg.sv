@@ -23,6 +23,7 @@ package sq_tb_cover_pkg;
     CoverCommitPairRedirect,
     CoverPcReadPair,
     CoverPcReadSame,
+    CoverPcReadNext,
     CoverCases
   } sq_tb_cover_e;
 
@@ -60,6 +61,7 @@ package sq_tb_cover_pkg;
       CoverCommitPairRedirect: return "commit_pair_redirect";
       CoverPcReadPair: return "pc_read_pair";
       CoverPcReadSame: return "pc_read_same";
+      CoverPcReadNext: return "pc_read_next";
       default: return "unknown";
     endcase
   endfunction
