@@ -19,6 +19,11 @@ package sq_tb_cover_pkg;
     CoverReplayRenamed,
     CoverPredecodePartnerPending,
     CoverRestoreParked,
+    CoverCommitPair,
+    CoverCommitPairRedirect,
+    CoverPcReadPair,
+    CoverPcReadSame,
+    CoverPcReadNext,
     CoverCases
   } sq_tb_cover_e;
 
@@ -52,6 +57,11 @@ package sq_tb_cover_pkg;
       CoverReplayRenamed: return "even_replay_renamed";
       CoverPredecodePartnerPending: return "predecode_partner_pending";
       CoverRestoreParked: return "restore_parked";
+      CoverCommitPair: return "commit_pair";
+      CoverCommitPairRedirect: return "commit_pair_redirect";
+      CoverPcReadPair: return "pc_read_pair";
+      CoverPcReadSame: return "pc_read_same";
+      CoverPcReadNext: return "pc_read_next";
       default: return "unknown";
     endcase
   endfunction

@@ -48,11 +48,11 @@ module tb;
   logic uop_ready;
   logic redirect_valid;
   sq_be_redirect_t redirect;
-  logic commit_valid;
+  logic [CommitWidth-1:0] commit_valid;
   sq_ftq_idx_t commit_idx;
-  sq_ftq_idx_t pc_rd_idx;
-  sq_vaddr_t pc_rd_start;
-  sq_vaddr_t pc_rd_next;
+  sq_ftq_idx_t [CommitWidth-1:0] pc_rd_idx;
+  sq_vaddr_t [CommitWidth-1:0] pc_rd_start;
+  sq_vaddr_t [CommitWidth-1:0] pc_rd_next;
   logic fence_i;
   logic sfence_vma;
   sq_priv_e priv;
@@ -123,7 +123,9 @@ module tb;
   sq_tb_backend #(
       .DecodeWidth(DecodeWidth),
       .FetchBytes (Cfg.FetchBytes),
-      .FtqEntries (Cfg.FtqEntries)
+      .FtqEntries (Cfg.FtqEntries),
+      .CommitLanes(CommitWidth),
+      .PcReadLanes(CommitWidth)
   ) u_backend (
       .clk_i           (clk),
       .rst_ni          (rst_n),
