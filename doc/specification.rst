@@ -1210,8 +1210,8 @@ so one lookup delivers the whole block. A block that needs more than two lines i
      - PC bits 10 to 5
      - PC bits 8 to 4
    * - arrays
-     - one single-port SRAM per way
-     - one single-port SRAM per way
+     - two single-port banks per way, 32 rows each
+     - two single-port banks per way, 16 rows each
 
 The set index lies inside the page offset, so the index is the same for the virtual and the
 physical address. A line holds the tag, a flag that marks the second line of a block, a flag that
@@ -1222,6 +1222,44 @@ and whether the block began with a pending first half. Valid bits, and for every
 instruction-cache way, the set-index bits that the micro-op cache set does not imply, whether its
 block takes its first half from the previous 64-byte line and whether it is a stub line (see "Stub
 lines"), are flops.
+
+Banks
+~~~~~
+
+Each way's array is split into two banks by the low set bit (PC bit 5 in the large build, bit 4 in
+the small one), and each bank is a macro set of its own with half the rows. Even sets live in bank
+0 and odd sets in bank 1, so consecutive packets alternate between the banks. A lookup reads the
+bank of its block's set in every way, and a fill writes the bank of its buffer's set in one way.
+Both lines of a two-line block lie in one set and so in one bank. Invalidations (evictions,
+fence.i, a short line and a second copy) clear valid-bit flops and use neither bank.
+
+Every bank takes one access per cycle, and the lookup comes first. A fill whose set lies in the
+other bank from the lookup of the cycle is written in that same cycle. A fill in the lookup's bank,
+whether its set or another one, waits in the fill buffer as described under "Build mode and fill".
+For example, in the large build a lookup of the block at 0x8000_0040 (set 2, bank 0) lets the fill
+buffer write a line for 0x8000_0060 (set 3, bank 1) beside it, but not one for 0x8000_0080 (set 4,
+bank 0). One block is still looked up per cycle.
+
+The wrapper tiles each bank onto the catalogue macro with the least area. A 32-row macro is about
+as dense per bit as the 64-row ones, so the large build pays little for the split. The small
+build's banks have only 16 rows, and no catalogue macro is shallower than 32 rows, so half of
+every small-build macro is unused and the macro area doubles. Areas are those of the macros' LEF
+views (fakeram_32x46 is 6.080 by 11.200 µm, fakeram7_64x21 is 5.510 by 11.200 µm). A line is 830
+bits wide in the large build and 483 in the small one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - build
+     - one macro set per way
+     - two banks per way
+   * - large
+     - 4 x 40 fakeram7_64x21, 160 macros, 9,873.9 µm²
+     - 8 x 19 fakeram_32x46, 152 macros, 10,350.6 µm²
+   * - small
+     - 4 x 11 fakeram_32x46, 44 macros, 2,996.2 µm²
+     - 8 x 11 fakeram_32x46, 88 macros, 5,992.4 µm²
 
 Lookup and hit
 ~~~~~~~~~~~~~~
@@ -1416,7 +1454,7 @@ came after that. When the hit at 0x8000_01e0 was partial and its rest supplied t
 at 0x8000_0200 is not installed. A back-end redirect that names a block, or a squash of it, removes
 its record.
 
-The port takes one access per cycle:
+Each bank takes one access per cycle (see "Banks"):
 
 .. list-table::
    :header-rows: 1
@@ -1428,10 +1466,11 @@ The port takes one access per cycle:
      - lookup read of the block entering F0 (also the one that enters as a hit leaves F1), or of
        the block that stays in F1
    * - 2
-     - write of the fill buffer
+     - write of the fill buffer, when its set lies in that bank
 
 A block that waits in F1 for its hit to go gives a re-read to the fill buffer when the buffer holds
-a line, and then waits one more cycle before it reads again. It never gives up two re-reads in a
+a line for the block's own bank, and then waits one more cycle before it reads again. A line for
+the other bank is written beside the re-read. It never gives up two re-reads in a
 row. Without this, a loop that hits on almost every block keeps the port busy, so the second line
 of a block in build mode stays in the buffer and the fills of the blocks after it are dropped. For
 example, a loop of four blocks at 0x8000_0080 to 0x8000_00e0 then misses on every fourth block for
