@@ -2,8 +2,9 @@
 // Every way of a set is read in F0, and F1 compares the tags with the block's physical page, start
 // halfword and pending state. A hit is checked against the block's prediction from the stored
 // pre-decode summary and served up to the checked end, or up to the end of a shorter line for a
-// back-end redirect target, in which case the rest of the block is fetched separately. Lines are
-// filled from F4 whenever no lookup uses the port, and evictions and fence.i clear them by location.
+// back-end redirect target, in which case the rest of the block is fetched separately. Each way is
+// split into two banks by the low set bit, and lines are filled from F4 whenever no lookup reads
+// their bank. Evictions and fence.i clear lines by location.
 // A block that holds only the first half of an edge instruction at its packet end gets a line with
 // that instruction, so that a redirect to it hits. Such a hit makes the next block skip the half.
 module sq_uopc
@@ -95,6 +96,8 @@ module sq_uopc
   localparam int unsigned Pairs = Ways / 2;
   localparam int unsigned Sets = Cfg.UopCacheLines / Ways;
   localparam int unsigned SetBits = $clog2(Sets);
+  localparam int unsigned Banks = 2;
+  localparam int unsigned BankRows = Sets / Banks;
   localparam int unsigned SetTop = PacketBits + SetBits;
   localparam int unsigned VtagBits = PageBits - SetTop;
   localparam int unsigned StartBits = PacketBits - 1;
@@ -237,8 +240,11 @@ module sq_uopc
   logic [SetBits-1:0] open_set_q;
   logic [WayBits-1:0] open_way_q;
 
-  // Port: lookups first, then the fill buffer
+  // Each bank serves the lookup first, then the fill buffer
+  logic [SetBits-1:0] rd_set;
+  logic rd_bank;
   logic [SetBits-1:0] buf_set;
+  logic buf_bank;
   logic [Ways-1:0] buf_set_valid;
   logic fill_go;
   logic fill_write;
@@ -247,11 +253,13 @@ module sq_uopc
   line_t fill_line;
   logic [7:0] lfsr_q;
 
+  assign rd_set = rd_pc_i[PacketBits+:SetBits];
+  assign rd_bank = rd_set[0];
   assign buf_set = buf_pc[PacketBits+:SetBits];
+  assign buf_bank = buf_set[0];
   assign buf_set_valid = valid_q[buf_set];
-  assign fill_go = buf_valid && !rd_req_i;
+  assign fill_go = buf_valid && !(rd_req_i && (rd_bank == buf_bank));
   assign buf_written = fill_go;
-  assign fill_waiting_o = buf_valid;
 
   // Line 1 goes next to its open line 0, else it is dropped
   always_comb begin
@@ -300,26 +308,36 @@ module sq_uopc
     else lfsr_q <= {lfsr_q[6:0], lfsr_q[7] ^ lfsr_q[5] ^ lfsr_q[4] ^ lfsr_q[3]};
   end
 
-  // Arrays, one macro per way
-  logic [SetBits-1:0] rd_set;
+  // Arrays, two banks per way
+  logic rd_bank_q;
   line_t [Ways-1:0] rd_line;
 
-  assign rd_set = rd_pc_i[PacketBits+:SetBits];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rd_bank_q <= 1'b0;
+    else if (rd_req_i) rd_bank_q <= rd_bank;
+  end
 
   for (genvar w = 0; w < Ways; w++) begin : g_way
-    logic [LineBits-1:0] rdata;
-    sq_sram_sp #(
-        .Depth(Sets),
-        .Width(LineBits)
-    ) u_line (
-        .clk_i  (clk_i),
-        .req_i  (rd_req_i || way_write[w]),
-        .we_i   (!rd_req_i),
-        .addr_i (rd_req_i ? rd_set : buf_set),
-        .wdata_i(fill_line),
-        .rdata_o(rdata)
-    );
-    assign rd_line[w] = line_t'(rdata);
+    logic [Banks-1:0][LineBits-1:0] rdata;
+    for (genvar b = 0; b < Banks; b++) begin : g_bank
+      logic bank_read;
+      logic bank_write;
+      assign bank_read  = rd_req_i && (rd_bank == 1'(b));
+      assign bank_write = way_write[w] && (buf_bank == 1'(b));
+      sq_sram_sp #(
+          .Depth(BankRows),
+          .Width(LineBits)
+      ) u_line (
+          .clk_i  (clk_i),
+          .req_i  (bank_read || bank_write),
+          .we_i   (!bank_read),
+          .addr_i (bank_read ? rd_set[SetBits-1:1] : buf_set[SetBits-1:1]),
+          .wdata_i(fill_line),
+          .rdata_o(rdata[b])
+      );
+    end
+    // The bank that was not read drives unknown data
+    assign rd_line[w] = line_t'(rdata[rd_bank_q]);
   end
 
   // Lookup results, also used by the valid bits
@@ -460,6 +478,10 @@ module sq_uopc
   end
 
   assign lookup_set = lookup_block_i.start_pc[PacketBits+:SetBits];
+
+  // Only a line for the F1 block's bank needs that block to give up a re-read
+  assign fill_waiting_o = buf_valid && (buf_bank == lookup_set[0]);
+
   assign use_pend = pend_valid_i &&
       (lookup_block_i.start_pc[VaddrBits-1:PacketBits] == pend_base_i) &&
       (lookup_block_i.start_pc[PacketBits-1:0] == '0) && (lookup_block_i.ftq_idx == pend_next_idx_i);
@@ -674,9 +696,14 @@ module sq_uopc
   };
 
   // Assertions
-  a_port_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req_i |-> (way_write == '0))
-  else $error("sq_uopc: fill write in a lookup cycle");
+  a_bank_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_req_i && (buf_bank == rd_bank) |-> (way_write == '0))
+  else $error("sq_uopc: fill write in the bank of a lookup");
+
+  a_read_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hit_o |-> rd_bank_q == lookup_set[0])
+  else $error("sq_uopc: lookup compares lines of the other bank");
 
   a_hit_after_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hit_o |-> read_q)
