@@ -214,7 +214,7 @@ module tb;
     repeat (4) @(posedge clk);
     #1;
     checks++;
-    if (fill_waiting !== 1'b0) fail($sformatf("fill of tag %0d still waits for the port", tag));
+    if (dut.buf_valid !== 1'b0) fail($sformatf("fill of tag %0d still waits for the port", tag));
   endtask
 
   // A stub leaves F2 with only the first half of an edge instruction, then the next block leaves F2
@@ -336,6 +336,113 @@ module tb;
     if (hit_redirect.valid !== mismatch)
       fail($sformatf("%s: pre-decode mismatch %b, expected %b", what, hit_redirect.valid, mismatch
            ));
+  endtask
+
+  // Bench model of the banked port. A line is in the bank of its set's low bit, a fill goes in any
+  // cycle whose lookup reads the other bank or nothing, and a row finds the buffer free when it is
+  // empty or written in that cycle. The model keeps the micro-ops that each filled block must
+  // deliver, from the rows the bench drove.
+  localparam int unsigned Sets = Cfg.UopCacheLines / 4;
+
+  sq_uop_t model_uops[sq_vaddr_t][$];
+  bit model_buf;
+  sq_vaddr_t model_buf_pc;
+
+  function automatic bit bank_of(input sq_vaddr_t pc);
+    return pc[PacketBits];
+  endfunction
+
+  function automatic bit model_fill_goes(input bit read, input sq_vaddr_t read_pc);
+    return model_buf && !(read && bank_of(read_pc) == bank_of(model_buf_pc));
+  endfunction
+
+  // A hit that serves exactly the micro-ops the model holds for the block at pc
+  task automatic expect_model_hit(input string what, input sq_vaddr_t pc);
+    int count;
+    checks++;
+    if (hit !== 1'b1) begin
+      fail($sformatf("%s: miss, expected a hit", what));
+      return;
+    end
+    count = model_uops[pc].size();
+    for (int lane = 0; lane < HitWidth; lane++) begin
+      if (hit_lanes[lane] !== (lane < count))
+        fail($sformatf("%s: lane %0d valid %b", what, lane, hit_lanes[lane]));
+      if (lane < count && hit_uop[lane] !== model_uops[pc][lane])
+        fail($sformatf("%s: lane %0d holds insn %h offset %0d, model %h offset %0d", what, lane,
+                       hit_uop[lane].insn, int'(hit_uop[lane].offset), model_uops[pc][lane].insn,
+                       int'(model_uops[pc][lane].offset)));
+    end
+  endtask
+
+  // Lookups of the block at read_pc in every cycle while a single-line block leaves F2 and its row
+  // leaves F4. Each cycle the fill's progress is checked against the model, and every lookup after
+  // the first must hit with the micro-ops of the block it read.
+  task automatic fill_beside_reads(input string what, input int tag, input sq_vaddr_t pc,
+                                   input int count, input sq_vaddr_t read_pc, input int read_tag,
+                                   input int cycles, output int written_at);
+    sq_uop_t row[$];
+    bit model_go;
+    written_at = -1;
+    row = {};
+    for (int number = 0; number < count; number++) begin
+      row.push_back(make_uop(tag, number, int'(pc[PacketBits-1:1])));
+      row[number].ftq_idx = sq_ftq_idx_t'(tag);
+    end
+    for (int cycle = 0; cycle < cycles; cycle++) begin
+      rd_req = 1'b1;
+      rd_pc = read_pc;
+      blk_valid = cycle == 0;
+      blk_idx = sq_ftq_idx_t'(tag);
+      blk_pc = pc;
+      blk_ppn = PpnA;
+      blk_way = '0;
+      blk_pend = 1'b0;
+      blk_summary = no_cfi();
+      blk_end = sq_hw_t'(Halfwords - 1);
+      blk_trail_valid = 1'b0;
+      blk_count = 5'(count);
+      row_valid = cycle == 1;
+      row_lanes = '0;
+      row_uop = '0;
+      for (int lane = 0; lane < count; lane++) begin
+        row_lanes[lane] = 1'b1;
+        row_uop[lane]   = row[lane];
+      end
+      if (cycle > 0) begin
+        lookup_block = '0;
+        lookup_block.ftq_idx = sq_ftq_idx_t'(read_tag);
+        lookup_block.start_pc = read_pc;
+        lookup_block.next_pc = read_pc + sq_vaddr_t'(Cfg.FetchBytes);
+        lookup_block.pred.end_offset = sq_hw_t'(Halfwords - 1);
+        lookup_ppn = PpnA;
+        pend_valid = 1'b0;
+      end
+      #1;
+      model_go = model_fill_goes(1'b1, read_pc);
+      checks++;
+      if (dut.fill_go !== model_go || dut.buf_valid !== model_buf)
+        fail($sformatf("%s, cycle %0d: buffer %b written %b, model %b written %b", what, cycle,
+                       dut.buf_valid, dut.fill_go, model_buf, model_go));
+      checks++;
+      if (fill_waiting !== (model_buf && bank_of(model_buf_pc) == bank_of(read_pc)))
+        fail($sformatf("%s, cycle %0d: fill waiting %b", what, cycle, fill_waiting));
+      if (cycle > 0) expect_model_hit($sformatf("%s, lookup in cycle %0d", what, cycle), read_pc);
+      if (model_go) begin
+        written_at = cycle;
+        model_buf  = 1'b0;
+      end
+      if (row_valid && !model_buf) begin
+        model_buf = 1'b1;
+        model_buf_pc = pc;
+        model_uops[pc] = row;
+      end
+      @(posedge clk);
+      #1;
+    end
+    rd_req = 1'b0;
+    blk_valid = 1'b0;
+    row_valid = 1'b0;
   endtask
 
   localparam sq_ppn_t PpnA = sq_ppn_t'(44'h123);
@@ -690,6 +797,67 @@ module tb;
     checks++;
     if ($countones(dut.first) != 1) fail("second copy of a block still valid after its lookup");
 
+    // Fills beside lookups. Block 60 in bank 0 is looked up in every cycle while other blocks
+    // are filled. Block 61 lies in bank 1 and is written in the cycle after its row reaches the
+    // buffer. Block 62 lies in another set of bank 0 and block 63 in block 60's own set, so both
+    // wait for a cycle without a lookup, and a row that meets the full buffer is dropped.
+    begin
+      sq_vaddr_t read_pc;
+      int written_at;
+      read_pc   = packet_pc(24, 0);
+      model_buf = 1'b0;
+      fill(60, read_pc, PpnA, 0, 1'b0, 3, Halfwords - 1, no_cfi());
+      begin
+        sq_uop_t row[$];
+        for (int number = 0; number < 3; number++) begin
+          row.push_back(make_uop(60, number, 0));
+          row[number].ftq_idx = sq_ftq_idx_t'(60);
+        end
+        model_uops[read_pc] = row;
+      end
+      lookup(read_pc, PpnA, 1'b0, 60, Halfwords - 1, 1'b0, packet_pc(25, 0));
+      expect_model_hit("block read beside the fills", read_pc);
+
+      pc = packet_pc(25, 0);
+      fill_beside_reads("other bank", 61, pc, 2, read_pc, 60, 6, written_at);
+      checks++;
+      if (written_at != 2 || model_buf)
+        fail($sformatf("other bank: written in cycle %0d", written_at));
+      lookup(pc, PpnA, 1'b0, 61, Halfwords - 1, 1'b0, packet_pc(26, 0));
+      expect_model_hit("filled beside a lookup of the other bank", pc);
+
+      pc = packet_pc(26, 0);
+      fill_beside_reads("same bank", 62, pc, 3, read_pc, 60, 6, written_at);
+      checks++;
+      if (written_at != -1 || !model_buf)
+        fail($sformatf("same bank: written in cycle %0d during the lookups", written_at));
+      @(posedge clk);
+      #1;
+      checks++;
+      if (dut.buf_valid !== 1'b0) fail("same bank: not written in a cycle without a lookup");
+      model_buf = 1'b0;
+      lookup(pc, PpnA, 1'b0, 62, Halfwords - 1, 1'b0, packet_pc(27, 0));
+      expect_model_hit("filled after the lookups of its bank", pc);
+
+      pc = packet_pc(24 + Sets, 0);
+      fill_beside_reads("same set", 63, pc, 1, read_pc, 60, 5, written_at);
+      checks++;
+      if (written_at != -1 || !model_buf) fail("same set: written during the lookups");
+      fill_beside_reads("full buffer", 64, packet_pc(27, 0), 2, read_pc, 60, 4, written_at);
+      checks++;
+      if (written_at != -1 || model_buf_pc !== pc)
+        fail("full buffer: the waiting line was replaced or written");
+      @(posedge clk);
+      #1;
+      model_buf = 1'b0;
+      lookup(pc, PpnA, 1'b0, 63, Halfwords - 1, 1'b0, packet_pc(25 + Sets, 0));
+      expect_model_hit("filled into the set of the lookups", pc);
+      lookup(packet_pc(27, 0), PpnA, 1'b0, 64, Halfwords - 1, 1'b0, packet_pc(28, 0));
+      expect_miss("row dropped at the full buffer");
+      lookup(read_pc, PpnA, 1'b0, 60, Halfwords - 1, 1'b0, packet_pc(25, 0));
+      expect_model_hit("block read beside the fills, after them", read_pc);
+    end
+
     // Disabled: no hit
     enable = 1'b0;
     lookup(pc, PpnA, 1'b0, 7, Halfwords - 1, 1'b0, packet_pc(15, 0));
@@ -697,7 +865,7 @@ module tb;
     enable = 1'b1;
 
     $display("tb_uopc %s: %0d checks, %0d errors", Small ? "small" : "large", checks, errors);
-    if (errors != 0 || checks < 59) $fatal(1, "tb_uopc FAILED");
+    if (errors != 0 || checks < 139) $fatal(1, "tb_uopc FAILED");
     $display("tb_uopc PASSED");
     $finish;
   end
