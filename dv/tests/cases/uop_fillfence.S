@@ -1,6 +1,7 @@
 # Code rewritten by a block that ends in fence.i and a jump to a chain of one-jump blocks. The
 # chain still hits the micro-op cache before the fence.i takes effect, and its lookups keep the
-# port busy, so the row of the fence.i block waits in the fill buffer when fence.i arrives.
+# bank of the fence.i block busy, so that block's row waits in the fill buffer when fence.i
+# arrives. Every block starts a 64-byte line, which puts them all in bank 0 of both builds.
   .option norvc
   .option norelax
   .text
@@ -32,7 +33,7 @@ kernel:
   j version
 
   # The version block ends in a jump, so the chain's hits follow its row straight away
-  .balign 32
+  .balign 64
 version:
   # addi a0, a0, k
   slli t0, s4, 20
@@ -43,16 +44,16 @@ version:
   fence.i
   j chain
 
-  .balign 32
+  .balign 64
 chain:
   addi a0, a0, 0
   j 1f
-  .balign 32
+  .balign 64
 1:
   .rept 16
   addi a1, a1, 1
   j 2f
-  .balign 32
+  .balign 64
 2:
   .endr
   addi s5, s5, -1
