@@ -1429,7 +1429,7 @@ Build mode and fill
 
 A lookup miss puts fetch in build mode, and a hit ends it. In build mode only a block that starts at
 a predicted-taken target or a redirect target is looked up, and the others go down the
-instruction-cache path without a lookup, which leaves the port to the fills. The block that enters
+instruction-cache path without a lookup, which leaves the banks to the fills. The block that enters
 F0 in the cycle a hit leaves F1 is looked up as well, although build mode ends only with that cycle,
 so a loop does not send the block after its first hit down the instruction-cache path on every
 pass. Every block that goes down the instruction-cache path while the cache is enabled is a fill
@@ -1469,17 +1469,17 @@ Each bank takes one access per cycle (see "Banks"):
      - write of the fill buffer, when its set lies in that bank
 
 A block that waits in F1 for its hit to go gives a re-read to the fill buffer when the buffer holds
-a line for the block's own bank, and then waits one more cycle before it reads again. A line for
-the other bank is written beside the re-read. It never gives up two re-reads in a
-row. Without this, a loop that hits on almost every block keeps the port busy, so the second line
-of a block in build mode stays in the buffer and the fills of the blocks after it are dropped. For
-example, a loop of four blocks at 0x8000_0080 to 0x8000_00e0 then misses on every fourth block for
-good, and delivers about two thirds of the decode width.
+a line for the block's own bank, and then waits one more cycle before it reads again. It never
+gives up two re-reads in a row, and a line for the other bank is written beside the re-read
+anyway. Without this, a loop whose blocks share a bank and hit on almost every pass keeps that bank
+busy, so the second line of a block in build mode stays in the buffer and the fills of the blocks
+after it are dropped. For example, a loop of four blocks at 0x8000_0080, 0x8000_00c0, 0x8000_0100
+and 0x8000_0140, all in bank 0 of the large build, would then miss on every fourth block for good.
 
 A single-line block is written into an invalid way of its set, else into a pseudo-random way. The
 first line of a two-line block is written into an even way whose pair is invalid, else into a
 pseudo-random pair, and both valid bits of the pair are cleared. The second line is written into the
-odd way of that pair when the port is next free, and it sets both valid bits. A second line whose
+odd way of that pair when its bank is next free, and it sets both valid bits. A second line whose
 first was not written, or was cancelled meanwhile, is dropped, and the first stays invalid.
 
 Stub lines
