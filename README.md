@@ -56,7 +56,9 @@ cycle (four in the small build) to the back end.
 - 64 KiB 4-way VIPT instruction cache with four MSHRs, next-line prefetch inside the page, and a
   256-bit AXI4 read master; fence.i handling that drops refills in flight.
 - A 2K-micro-op cache (512 small) read beside the ITLB, inclusive of the instruction cache by
-  location, checked by the pre-decode rules from a stored summary, filled from the decoder.
+  location, checked by the pre-decode rules from a stored summary, filled from the decoder. Each
+  way is split into two banks by the low set bit, and a fill is written beside a lookup of the
+  other bank.
 - Pre-decode with 32-bit instructions that straddle packets and pages, target adders, early
   redirects for unpredicted jumps, false BTB hits, wrong targets, three-branch blocks and history
   or return-stack corrections.
@@ -188,6 +190,30 @@ changes):
 
 With the report that gave each cell of the flat netlist to the unit that reads most of its outputs,
 the micro-op queue had 11,193.1 µm² of the large build's 43,865.7 µm² before the change.
+
+Each way of the micro-op cache is now split into two banks by the low set bit, each a macro set of
+its own with half the rows. Its macros and cells before and after the split (`make synth` of the
+RTL before it and of this RTL, unit `u_fetch.u_uopc` of the per-unit run):
+
+| `u_fetch.u_uopc` | large: before, after | small: before, after |
+|---|---|---|
+| SRAM macros | 160 `fakeram7_64x21`, 152 `fakeram_32x46` | 44 `fakeram_32x46`, 88 `fakeram_32x46` |
+| macro area | 9,029.6, 9,395.1 µm² | 2,719.6, 5,439.3 µm² |
+| standard-cell area | 3,202.7, 3,601.3 µm² | 1,837.4, 2,054.6 µm² |
+| flops | 3,320, 3,321 | 2,065, 2,066 |
+
+A 32-row macro holds about as many bits per µm² as a 64-row one, so the large build's macro area
+grows by 4 %. The small build's banks have 16 rows, and the shallowest macro of the catalogue has
+32, so half of each is unused and the macro area doubles. The added standard cells hold the mux
+that picks the read bank for every line bit of every way, and each bank's own enable and address
+select. The flat run gives 494 macros,
+59,762.2 µm², in the large build and 334 macros, 29,147.4 µm², in the small one. Its static timing
+gives +185.1 ps in the large build and +97.5 ps in the small one, where the worst path now runs
+from the fence.i input into a micro-op cache bank. Every fill line now drives eight macro sets
+instead of four, and in the large build 6,568 data pins of the micro-op cache's macros are over the
+slew limit before layout (none before the split). The other synthesis, layout and gate figures of
+this file are still those of the RTL before the split, because `make pnr` and `make gate` were not
+run on it.
 
 Conditional mispredicts per 1,000 instructions (`make test`). The limits are at most 5 % above the
 reference model and at most 0.7 times the gshare of equal storage, both scored at the design's
