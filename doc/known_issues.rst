@@ -49,6 +49,15 @@ Each of the targets below has had two rounds of work or more.
     leaves out and the 5 % bounds. With both predictors on, the branch mispredicts 6 times against
     the model's 7, and ``dispatch`` and ``dispatch_small`` meet the limit (0.944 and 0.947).
 
+- ``threebr_nolpsc`` mispredicts 84 times against the model's 79, a limit of 82.95, since the
+  back-end model commits two blocks in one cycle when both are resolved (half of the time by
+  default). The FTQ takes two commits per cycle but still reads metadata and sends updates for one
+  block per cycle, so the second block of a double commit reaches the tables a cycle or more later
+  than the model's fixed commit-to-table latency. The row meets the limit with every commit single
+  (79 against 80) and with every commit double (1.349 against 1.332 MPKI), and has only about 80
+  mispredicts, so the shift of a few updates crosses it. It names the model limit in
+  ``+known_miss`` until the FTQ sends two updates per cycle, which comes with the pair prediction.
+
 - No row of the list injects replays or traps with an MPKI knob. A probe with replays and traps
   injected (``PLUSARGS="+replay_rate=2 +trap_rate=1"``) on ``sort``, ``sort_small``, ``recurse``
   and ``treewalk_small`` meets the model limit on all four (1.012, 1.023, 0.889 and 0.986), where
