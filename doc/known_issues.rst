@@ -54,8 +54,8 @@ Each of the targets below has had two rounds of work or more.
   default). The FTQ takes two commits per cycle but still reads metadata and sends updates for one
   block per cycle, so the second block of a double commit reaches the tables a cycle or more later
   than the model's fixed commit-to-table latency. The row meets the limit with every commit single
-  (79 against 80) and with every commit double (1.349 against 1.332 MPKI), and has only about 80
-  mispredicts, so the shift of a few updates crosses it. It names the model limit in
+  (1.366 against 1.399 MPKI) and with every commit double (1.349 against 1.332), and has only
+  about 80 mispredicts, so the shift of a few updates crosses it. It names the model limit in
   ``+known_miss`` until the FTQ sends two updates per cycle, which comes with the pair prediction.
 
 - No row of the list injects replays or traps with an MPKI knob. A probe with replays and traps
