@@ -48,9 +48,9 @@ cycle (four in the small build) to the back end.
   restored from per-block checkpoints of pointer and folds, never from full copies.
 - A 32-entry return stack (16 small) updated in S0 and repaired from a top-pointer and top-entry
   checkpoint, and an indirect-target predictor of three tagged tables sharing the TAGE folds.
-- Fetch target queue of 48 blocks with an empty-queue bypass, a PC read port, metadata and
-  checkpoints in two SRAM banks with a parked S2 write, and one predictor update per committed
-  block.
+- Fetch target queue of 48 blocks with an empty-queue bypass, a commit port that takes up to two
+  blocks per cycle, two PC read lanes, metadata and checkpoints in two SRAM banks with a parked S2
+  write, and one predictor update per committed block, sent at most one per cycle.
 - 32-entry ITLB (4 KiB to 512 GiB pages, ASID, global, execute, user and PMP attributes, tagged by
   translation context), stale-response handling across sfence.vma and context changes.
 - 64 KiB 4-way VIPT instruction cache with four MSHRs, next-line prefetch inside the page, and a
