@@ -7,6 +7,16 @@ that misses a limit for a reason given here names that limit in its ``+known_mis
 ``dv/tests/list`` and is reported as KNOWN, while its other checks still fail it. No feature of the
 first release is missing, and no data corruption or hang is known.
 
+Not yet built
+-------------
+
+- Two taken branches per cycle, the second later addition of the requirements, is not built. This
+  RTL holds the parts of it that stand on their own: the commit port of up to two blocks per cycle,
+  the second lane of the FTQ's PC read port, and the micro-op cache's split of every way into two
+  banks. The micro-BTB's pair field, the two-lane S1 and S2, the bank function shared by every
+  predictor array, two reads and two updates per array and cycle, the FTQ's second allocation and
+  update lanes and the fetch of two blocks per cycle are not in this RTL.
+
 Targets
 -------
 
