@@ -136,6 +136,11 @@ Each of the targets below has had two rounds of work or more.
 Weaknesses
 ----------
 
+- The micro-op cache's split into two banks per way doubles the small build's micro-op cache macro
+  area, from 2,719.6 to 5,439.3 µm² by ``make synth``, because each bank has 16 rows and the
+  shallowest macro of the catalogue has 32. The large build's grows by 4 %. The split is what the
+  fetch of two blocks per cycle needs, so it stays in both builds.
+
 - A loop entry whose branch the BTB did not give in a block's lookup is trained at commit but was
   not advanced. An in-sync entry with no advance in flight takes its committed count again, which
   repairs that, but an entry with advances in flight keeps the wrong count until then (14 of about
