@@ -89,12 +89,12 @@ Figures come from the `MEASURE` lines of `make test`, from `make synth`, `make p
 
 | figure | large | small | limit | measured by |
 |---|---|---|---|---|
-| flops outside SRAM macros | 32.9 Kbit (33,638 bits) | 19.6 Kbit (20,058 bits) | 48 / 24 Kbit | `make synth` |
+| flops outside SRAM macros | 32.9 Kbit (33,645 bits) | 19.6 Kbit (20,065 bits) | 48 / 24 Kbit | `make synth` |
 | flops that the loop predictor and corrector add | 2,983 bits | 1,804 bits | 3,072 / 2,048 bits | `make synth` |
-| SRAM macros from synthesis: count, area | 502, 59,396.7 µm² | 290, 26,427.8 µm² | none | `make synth` |
-| standard-cell area from synthesis | 35,557.0 µm² | 19,960.6 µm² | none | `make synth` |
-| setup slack at 2.5 ns, slow corner (synthesis estimate) | +8 ps | +54 ps | 0 | `make synth` |
-| setup slack at 2.5 ns, slow corner (static timing of the synthesized netlist, ideal clock and wires) | +158.1 ps | +131.3 ps | 0 | `make synth` |
+| SRAM macros from synthesis: count, area | 494, 59,762.2 µm² | 334, 29,147.4 µm² | none | `make synth` |
+| standard-cell area from synthesis | 36,741.5 µm² | 20,481.2 µm² | none | `make synth` |
+| setup slack at 2.5 ns, slow corner (synthesis estimate) | +43 ps | +14 ps | 0 | `make synth` |
+| setup slack at 2.5 ns, slow corner (static timing of the synthesized netlist, ideal clock and wires) | +138.7 ps | +92.2 ps | 0 | `make synth` |
 | layout, whole build: worst setup slack WC / BC | -170.8 / +597.5 ps | +198.3 / +613.8 ps | 0 | `make pnr` |
 | layout: worst hold slack WC / BC | +61.3 / +51.8 ps | +49.8 / +45.9 ps | 0 | `make pnr` |
 | layout: unrouted nets, router DRC violations | 0, 0 | 0, 0 | 0 | `make pnr` |
@@ -140,40 +140,39 @@ which then holds the buffers of timing repair and of the clock tree (the results
 |---|---|---|
 | `fakeram7_256x256` | 8, 22,015.1 µm² | none |
 | `fakeram7_256x32` | 24, 8,255.6 µm² | 32, 11,007.5 µm² |
-| `fakeram7_64x21` | 160, 9,029.6 µm² | none |
 | `fakeram7_64x25` | 232, 15,586.9 µm² | 48, 3,224.9 µm² |
-| `fakeram_32x46` | 18, 1,112.6 µm² | 102, 6,304.6 µm² |
+| `fakeram_32x46` | 170, 10,507.7 µm² | 146, 9,024.3 µm² |
 | `fakeram_64x20` | 28, 1,504.9 µm² | 92, 4,944.8 µm² |
 | `fakeram_64x22` | 32, 1,891.9 µm² | 16, 946.0 µm² |
 
 | unit | large: standard-cell area, flops | small: standard-cell area, flops |
 |---|---|---|
-| `u_bpu` | 690.9 µm², 994 | 627.6 µm², 806 |
-| `u_bpu.u_bim` | 766.5 µm², 713 | 481.1 µm², 442 |
-| `u_bpu.u_btb` | 1,113.0 µm², 442 | 703.0 µm², 399 |
-| `u_bpu.u_hist` | 2,725.2 µm², 1,232 | 588.0 µm², 392 |
-| `u_bpu.u_ind` | 702.4 µm², 612 | 690.8 µm², 597 |
-| `u_bpu.u_loop` | 4,401.6 µm², 2,241 | 1,981.3 µm², 1,087 |
-| `u_bpu.u_ras` | 1,129.3 µm², 1,515 | 577.5 µm², 761 |
-| `u_bpu.u_sc` | 649.8 µm², 378 | 632.7 µm², 354 |
-| `u_bpu.u_tage` | 2,135.6 µm², 1,453 | 1,442.4 µm², 967 |
-| `u_bpu.u_ubtb` | 1,977.3 µm², 2,565 | 811.5 µm², 996 |
-| `u_decode` | 611.5 µm², 379 | 265.7 µm², 188 |
-| `u_f2_reg` | 231.2 µm², 435 | 168.2 µm², 307 |
-| `u_fetch` | 220.4 µm², 322 | 220.6 µm², 322 |
-| `u_fetch.u_icache` | 1,598.2 µm², 1,419 | 1,011.7 µm², 898 |
-| `u_fetch.u_itlb` | 2,052.4 µm², 3,478 | 1,057.7 µm², 1,781 |
-| `u_fetch.u_uopc` | 3,202.7 µm², 3,320 | 1,837.4 µm², 2,065 |
-| `u_ftq` | 5,744.5 µm², 7,045 | 3,835.5 µm², 4,593 |
-| `u_ifu` | 115.9 µm², 62 | 97.0 µm², 62 |
-| `u_pd_align` | 2.9 µm², 0 | 0.6 µm², 0 |
-| `u_pd_align.u_align` | 698.3 µm², 298 | 286.7 µm², 162 |
-| `u_pd_align.u_predecode` | 718.6 µm², 141 | 408.8 µm², 143 |
-| `u_regs` | 696.9 µm², 878 | 693.1 µm², 878 |
-| `u_uopq` | 3,731.9 µm², 3,731 | 1,707.4 µm², 1,883 |
-| `top` | 3.5 µm², 0 | 3.3 µm², 0 |
-| total of the per-unit run | 35,920.5 µm², 33,653 | 20,129.6 µm², 20,083 |
-| flat run (results table) | 35,557.0 µm², 33,638 | 19,960.6 µm², 20,058 |
+| `u_bpu` | 686.0 µm², 994 | 622.8 µm², 806 |
+| `u_bpu.u_bim` | 764.2 µm², 713 | 477.4 µm², 442 |
+| `u_bpu.u_btb` | 1,106.5 µm², 442 | 711.6 µm², 399 |
+| `u_bpu.u_hist` | 2,765.3 µm², 1,232 | 586.7 µm², 392 |
+| `u_bpu.u_ind` | 702.0 µm², 612 | 687.6 µm², 597 |
+| `u_bpu.u_loop` | 4,524.8 µm², 2,241 | 1,991.0 µm², 1,087 |
+| `u_bpu.u_ras` | 1,139.1 µm², 1,515 | 574.6 µm², 761 |
+| `u_bpu.u_sc` | 654.6 µm², 378 | 629.5 µm², 354 |
+| `u_bpu.u_tage` | 2,140.9 µm², 1,453 | 1,441.9 µm², 967 |
+| `u_bpu.u_ubtb` | 1,983.1 µm², 2,565 | 811.8 µm², 996 |
+| `u_decode` | 616.2 µm², 379 | 265.8 µm², 188 |
+| `u_f2_reg` | 230.5 µm², 435 | 168.0 µm², 307 |
+| `u_fetch` | 223.7 µm², 322 | 218.9 µm², 322 |
+| `u_fetch.u_icache` | 1,602.7 µm², 1,419 | 997.7 µm², 898 |
+| `u_fetch.u_itlb` | 2,057.3 µm², 3,478 | 1,051.6 µm², 1,781 |
+| `u_fetch.u_uopc` | 3,562.3 µm², 3,321 | 2,072.0 µm², 2,066 |
+| `u_ftq` | 6,068.7 µm², 7,051 | 4,053.1 µm², 4,599 |
+| `u_ifu` | 116.5 µm², 62 | 98.3 µm², 62 |
+| `u_pd_align` | 2.7 µm², 0 | 1.0 µm², 0 |
+| `u_pd_align.u_align` | 701.7 µm², 298 | 285.0 µm², 162 |
+| `u_pd_align.u_predecode` | 747.7 µm², 141 | 405.7 µm², 143 |
+| `u_regs` | 689.7 µm², 878 | 682.1 µm², 878 |
+| `u_uopq` | 3,722.8 µm², 3,731 | 1,702.5 µm², 1,883 |
+| `top` | 3.4 µm², 0 | 3.4 µm², 0 |
+| total of the per-unit run | 36,812.6 µm², 33,660 | 20,539.9 µm², 20,090 |
+| flat run (results table) | 36,741.5 µm², 33,645 | 20,481.2 µm², 20,065 |
 
 The micro-op queue's body is now banked by lane and written and read through rotations by its
 tail and head pointers, with no per-entry compaction, and its rotation is written once as a small
@@ -206,14 +205,9 @@ A 32-row macro holds about as many bits per µm² as a 64-row one, so the large 
 grows by 4 %. The small build's banks have 16 rows, and the shallowest macro of the catalogue has
 32, so half of each is unused and the macro area doubles. The added standard cells hold the mux
 that picks the read bank for every line bit of every way, and each bank's own enable and address
-select. The flat run gives 494 macros,
-59,762.2 µm², in the large build and 334 macros, 29,147.4 µm², in the small one. Its static timing
-gives +185.1 ps in the large build and +97.5 ps in the small one, where the worst path now runs
-from the fence.i input into a micro-op cache bank. Every fill line now drives eight macro sets
-instead of four, and in the large build 6,568 data pins of the micro-op cache's macros are over the
-slew limit before layout (none before the split). The other synthesis, layout and gate figures of
-this file are still those of the RTL before the split, because `make pnr` and `make gate` were not
-run on it.
+select. Every fill line now drives eight macro sets instead of four, and in the large build 6,568
+data pins of the micro-op cache's macros are over the slew limit before layout (none before the
+split).
 
 Conditional mispredicts per 1,000 instructions (`make test`). The limits are at most 5 % above the
 reference model and at most 0.7 times the gshare of equal storage, both scored at the design's
