@@ -24,7 +24,7 @@ The figures are those of the README's tables, measured on this RTL by ``make tes
 Each of the targets below has had two rounds of work or more.
 
 - Delivery of at least 90 % of the decode width is met on every delivery row in both builds (lowest
-  ``loop_crc`` at 96.5 % and ``loop_matmul_small`` at 96.8 %) except ``uop_quiet`` in the large
+  ``loop_crc`` at 96.2 % and ``loop_full_small`` at 96.9 %) except ``uop_quiet`` in the large
   build, which delivers 89.6 % (97.7 % small). Its loop runs six blocks per pass, four packets of
   ten micro-ops and a closing pair of one and two (a taken ``beqz`` over an ``addi``, then ``addi``
   and ``bnez``), so at one block per cycle it delivers 43 micro-ops in six cycles. The delivery
@@ -32,8 +32,8 @@ Each of the targets below has had two rounds of work or more.
   8,333 of 8. The blocks average 7.17 micro-ops, under the 7.2 that the specification's delivery
   limit needs, so the loss comes from the program's closing blocks and not from a stall.
 - Conditional MPKI at most 5 % above the reference model, both scored at the design's update
-  timing with the loop predictor and the corrector on, is met on every row that checks it except
-  ``dispatch_nolpsc`` (1.111), which names the model limit in ``+known_miss``. The model forms its
+  timing with the loop predictor and the corrector on, is met on every row that checks it. The
+  model forms its
   blocks from its own predictions, starts one at every injected replay, trap return and restart,
   and has the reset sweep (specification, "Targets and how they are measured"). With its earlier
   blocks, formed from the committed stream alone and without the sweep, ``recurse``, ``twosite``,
@@ -43,10 +43,11 @@ Each of the targets below has had two rounds of work or more.
   on ``databranch`` from 882 and 1,681 to 0. ``threebr`` had missed it since the loop predictor's
   S2 binding (74 mispredicts against 64 large, 63 against 54 small), because a restore took the
   confident entry of its trip-one branch out of sync again whenever the restored block had saved
-  it out of sync and it had resynced since (design review R54). The restore of such entries brings
-  it to 0.969 and 1.018.
+  it out of sync and it had resynced since (design review R54). The restore of such entries brought
+  it to 0.969 and 1.018, and it is at 1.029 and 0.983 on this RTL.
 
-  - ``dispatch_nolpsc`` mispredicts 20 times against the model's 18, a limit of 18.9. Both extra
+  - ``dispatch_nolpsc`` missed the limit on the RTL before this one, with 20 mispredicts against
+    the model's 18, a limit of 18.9, and meets it on this RTL (0.032 against 0.034 MPKI). Both extra
     mispredicts are of the loop branch at 0x800000ce (taken, taken, not taken) in the fifth pass of
     the closing loop nest, while TAGE still learns it. The loop's two blocks both read bank 3 of
     TAGE table 0 in every cycle, so an update of that bank issues only once it has aged and holds
@@ -59,14 +60,13 @@ Each of the targets below has had two rounds of work or more.
     leaves out and the 5 % bounds. With both predictors on, the branch mispredicts 6 times against
     the model's 7, and ``dispatch`` and ``dispatch_small`` meet the limit (0.944 and 0.947).
 
-- ``threebr_nolpsc`` mispredicts 84 times against the model's 79, a limit of 82.95, since the
-  back-end model commits two blocks in one cycle when both are resolved (half of the time by
-  default). The FTQ takes two commits per cycle but still reads metadata and sends updates for one
-  block per cycle, so the second block of a double commit reaches the tables a cycle or more later
-  than the model's fixed commit-to-table latency. The row meets the limit with every commit single
-  (1.366 against 1.399 MPKI) and with every commit double (1.349 against 1.332), and has only
-  about 80 mispredicts, so the shift of a few updates crosses it. It names the model limit in
-  ``+known_miss`` until the FTQ sends two updates per cycle, which comes with the pair prediction.
+- The FTQ takes two commits per cycle but still reads metadata and sends updates for one block per
+  cycle, so the second block of a double commit reaches the tables a cycle or more later than the
+  model's fixed commit-to-table latency, a loss that the 5 % limit bounds. With the two-block
+  commit port alone, before the micro-op cache's banks, ``threebr_nolpsc`` missed the model limit
+  with double commits on half of the cycles (84 mispredicts against 79, a limit of 82.95) and met
+  it with every commit single or every commit double. On this RTL it meets it (1.282 against
+  1.366 MPKI). The FTQ's two updates per cycle come with the pair prediction.
 
 - No row of the list injects replays or traps with an MPKI knob. A probe with replays and traps
   injected (``PLUSARGS="+replay_rate=2 +trap_rate=1"``) on ``sort``, ``sort_small``, ``recurse``
@@ -89,11 +89,15 @@ Each of the targets below has had two rounds of work or more.
   base, updated at once, still mispredicts 44 times against a limit of 40.6 in the small build
   (44.8 large). The alternatives studied in the reference model are listed in the specification's
   direction-predictor section.
-- Setup at the slow corner in the large build's layout (``make pnr``) is missed by 170.8 ps on this
-  RTL (WC, 1,116 failing endpoints, total -72.3 ns; BC +597.5 ps, hold +61.3 and +51.8 ps, 0
-  unrouted nets, 0 router DRC markers). The best figure is -47.3 ps (128 endpoints), from the layout
-  of the RTL before the restore of resynced loop entries, which changed only the loop predictor. The
-  small build passes (setup +198.3 and +613.8 ps, hold +49.8 and +45.9 ps). We grouped the failing
+- Setup at the slow corner in the large build's layout (``make pnr``) is missed by 151.9 ps on this
+  RTL (WC, total -22.7 ns; BC +551.9 ps, hold +82.5 and +49.8 ps, 0 unrouted nets, 0 router DRC
+  markers). Its worst path runs from the back-end redirect's valid (``redirect_valid_i``) into S2's
+  mismatch flop, and its worst path between registers from S2's prediction register into a loop
+  predictor entry (-54.6 ps). The layout of the RTL before this one, without the two-block commit
+  port and the micro-op cache's banks, missed by 170.8 ps (1,116 failing endpoints, total
+  -72.3 ns), and the best figure is -47.3 ps (128 endpoints), from the RTL before the restore of
+  resynced loop entries. The small build passes (setup +187.2 and +609.6 ps, hold +53.1 and
+  +48.4 ps). In the layout of the RTL before this one, we grouped the failing
   endpoints of the routed large build by register or macro with the router's static timer and read
   the worst path into each group. Nearly every group's worst path starts at the back-end redirect's
   valid (``redirect_valid_i``), whose input delay is 800 ps: into the address pins of the indirect,

@@ -71,16 +71,18 @@ cycle (four in the small build) to the back end.
 
 ## Release
 
-Release 1.0 holds every unit of the requirements in the RTL of both builds. The first later
-addition of the requirements, a loop predictor and a statistical corrector beside TAGE, is in both
-builds too, and accuracy is scored at the design's update timing against a reference model that
-forms its blocks by the specification's rules (below). No data corruption or hang is known.
+Release 1.0 holds every unit of the requirements in the RTL of both builds. The first later addition
+of the requirements, a loop predictor and a statistical corrector beside TAGE, is in both builds
+too, and accuracy is scored at the design's update timing against a reference model that forms its
+blocks by the specification's rules (below). Of the second later addition, two taken branches per
+cycle, this RTL holds the parts that stand on their own: a commit port of up to two blocks per
+cycle, a second PC read lane and the micro-op cache's two banks per way. Pair prediction and the
+fetch of two blocks per cycle are not built yet. No data corruption or hang is known.
 `doc/known_issues.rst` lists what is still missed or open. The main items are setup at the slow
-corner in the large build's layout, missed by 170.8 ps on this RTL (best figure -47.3 ps) on paths
-from the back-end redirect's valid input into the predictor arrays' SRAM addresses and S2's
-mismatch flop, conditional MPKI within 5 % of the reference model on `dispatch_nolpsc` (a
-bank-conflict delay that the model leaves out), 0.7 times the gshare on `threebr` and `bankloop`
-(which the reference model misses too), and delivery on `uop_quiet`.
+corner in the large build's layout, missed by 151.9 ps on this RTL (best figure -47.3 ps) on paths
+from the back-end redirect's valid input into the predictor arrays' SRAM addresses and S2's mismatch
+flop, 0.7 times the gshare on `threebr` and `bankloop` (which the reference model misses too), and
+delivery on `uop_quiet`.
 
 ## Measured results
 
@@ -95,20 +97,20 @@ Figures come from the `MEASURE` lines of `make test`, from `make synth`, `make p
 | standard-cell area from synthesis | 36,741.5 µm² | 20,481.2 µm² | none | `make synth` |
 | setup slack at 2.5 ns, slow corner (synthesis estimate) | +43 ps | +14 ps | 0 | `make synth` |
 | setup slack at 2.5 ns, slow corner (static timing of the synthesized netlist, ideal clock and wires) | +138.7 ps | +92.2 ps | 0 | `make synth` |
-| layout, whole build: worst setup slack WC / BC | -170.8 / +597.5 ps | +198.3 / +613.8 ps | 0 | `make pnr` |
-| layout: worst hold slack WC / BC | +61.3 / +51.8 ps | +49.8 / +45.9 ps | 0 | `make pnr` |
+| layout, whole build: worst setup slack WC / BC | -151.9 / +551.9 ps | +187.2 / +609.6 ps | 0 | `make pnr` |
+| layout: worst hold slack WC / BC | +82.5 / +49.8 ps | +53.1 / +48.4 ps | 0 | `make pnr` |
 | layout: unrouted nets, router DRC violations | 0, 0 | 0, 0 | 0 | `make pnr` |
-| layout: design area, cells after routing | 106,062 µm², 347,165 | 51,712 µm², 188,935 | none | `make pnr` |
-| layout: macro footprint, standard-cell area after repair and clock tree | 63,899.0 µm², 41,405.9 µm² | 28,494.5 µm², 22,849.3 µm² | none | `make pnr` |
+| layout: design area, cells after routing | 108,179 µm², 355,902 | 55,800 µm², 198,248 | none | `make pnr` |
+| layout: macro footprint, standard-cell area after repair and clock tree | 64,375.6 µm², 42,765.0 µm² | 31,490.8 µm², 23,792.5 µm² | none | `make pnr` |
 | routed netlist equal to the RTL | proved | proved | proved | `make pnr` |
-| gate-level test from X, `uop_falsehit` rows | pass, 13,331 cycles | pass, 5,548 cycles | pass | `make gate` |
+| gate-level test from X, `uop_falsehit` rows | pass, 9,324 cycles | pass, 5,599 cycles | pass | `make gate` |
 | redirect penalty on a micro-op cache hit, `penalty` rows (min, median, max) | 4, 4, 4 | 4, 4, 4 | 4 | `make test` |
 | redirect penalty on an instruction-cache hit with an ITLB hit, `penalty` rows | 4, 4, 6 | 4, 4, 7 | 8 | `make test` |
-| top-level rows whose every back-end redirect meets both penalty limits | 87 of 87 | 72 of 72 | all | `make test` |
+| top-level rows whose every back-end redirect meets both penalty limits | 89 of 89 | 74 of 74 | all | `make test` |
 | delivery over 10,000 cycles: `loop_rvc`, `loop_full` | 100.0, 96.9 % | 100.0, 96.9 % | 90 % | `make test` |
-| delivery: `loop_saxpy`, `loop_crc`, `loop_matmul` (C, -O2) | 95.0, 96.1, 97.5 % | 97.5, 99.2, 97.1 % | 90 % | `make test` |
+| delivery: `loop_saxpy`, `loop_crc`, `loop_matmul` (C, -O2) | 98.8, 96.2, 97.6 % | 97.5, 99.1, 97.1 % | 90 % | `make test` |
 | delivery: `uop_quiet` (blocks of 7.17 micro-ops on average) | 89.6 % | 97.7 % | 90 % | `make test` |
-| demand misses per 1,000 instructions, `bigloop`, prefetch on / off | 111.4 / 247.2 | 79.8 / 263.3 | none | `make test` |
+| demand misses per 1,000 instructions, `bigloop`, prefetch on / off | 108.3 / 243.0 | 81.4 / 264.4 | none | `make test` |
 | bimodal update drops, `bankloop` rows | 0 of 42,009 | 0 of 49,506 | 0 | `make test` |
 
 The figures of `make synth`, `make pnr` and `make gate` all come from this RTL. The line for the
@@ -224,29 +226,29 @@ predictor, the corrector or both turned off.
 
 | program | large: design, reference, gshare, instant reference | large: off | small: design, reference, gshare, instant reference | gshare ratio |
 |---|---|---|---|---|
-| `sort` | 33.40, 33.11, 50.14, 32.76 | 33.90 | 32.80, 32.95, 48.23, 32.80 | yes |
-| `interp` | 0.036, 0.042, 0.149, 0.030 | 0.036 | 0.036, 0.036, 0.155, 0.030 | yes |
-| `recurse` | 1.80, 1.75, 3.11, 1.62 | 1.82 | 1.79, 1.79, 3.02, 1.75 | yes |
-| `databranch` | 25.56, 25.86, 58.58, 23.41 | 29.57 | 35.55, 34.44, 63.69, 30.68 | no (random data) |
-| `twosite` | 0.161, 0.161, 0.537, 0.075 | 0.161 | 0.118, 0.118, 0.473, 0.075 | yes |
-| `threebr` | 1.05, 1.08, 1.07, 0.700 | 1.28 | 0.966, 0.949, 0.966, 0.700 | yes |
-| `bytecode` | 0.244, 0.239, 4.04, 0.205 | 0.242 | 0.231, 0.235, 5.47, 0.208 | yes |
-| `treewalk` | 4.65, 4.70, 29.62, 4.58 | 4.88 | 5.10, 5.15, 38.67, 4.97 | yes |
-| `deeprec` | 40.08, 40.29, 50.05, 40.57 | 40.91 | 40.37, 40.51, 47.88, 40.54 | no (random data) |
-| `dispatch` | 0.032, 0.034, 2.42, 0.032 | 0.037 | 0.034, 0.035, 2.41, 0.034 | yes |
-| `bigloop` | 82.80, 82.38, 82.63, 82.71 | 83.11 | 82.75, 82.71, 82.92, 82.71 | no (random data) |
+| `sort` | 33.06, 33.34, 49.94, 32.76 | 33.74 | 32.82, 32.96, 48.02, 32.80 | yes |
+| `interp` | 0.036, 0.036, 0.143, 0.030 | 0.036 | 0.036, 0.036, 0.137, 0.030 | yes |
+| `recurse` | 1.74, 1.74, 3.11, 1.62 | 1.75 | 1.83, 1.79, 3.01, 1.75 | yes |
+| `databranch` | 25.32, 25.69, 58.53, 23.41 | 29.36 | 35.32, 35.07, 63.67, 30.68 | no (random data) |
+| `twosite` | 0.140, 0.140, 0.462, 0.075 | 0.140 | 0.107, 0.107, 0.430, 0.075 | yes |
+| `threebr` | 1.08, 1.05, 1.07, 0.700 | 1.28 | 0.933, 0.949, 0.966, 0.700 | yes |
+| `bytecode` | 0.241, 0.236, 4.04, 0.205 | 0.239 | 0.228, 0.231, 5.46, 0.208 | yes |
+| `treewalk` | 4.64, 4.67, 29.63, 4.58 | 4.88 | 5.12, 5.08, 38.67, 4.97 | yes |
+| `deeprec` | 40.21, 40.13, 50.07, 40.57 | 40.77 | 40.66, 40.32, 47.84, 40.54 | no (random data) |
+| `dispatch` | 0.032, 0.034, 2.41, 0.032 | 0.032 | 0.034, 0.035, 2.41, 0.034 | yes |
+| `bigloop` | 82.31, 82.37, 82.63, 82.71 | 82.70 | 82.75, 82.71, 82.92, 82.71 | no (random data) |
 | `bankloop` | 0.367, 0.367, 0.249, 0.277 | 0.367 | 0.226, 0.226, 0.220, 0.220 | yes |
-| `loopcount` | 45.39, 44.77, 63.26, 44.35 | 46.90 | 44.71, 44.35, 60.57, 44.28 | no (random data) |
-| `looplong` | 43.64, 43.31, 46.69, 43.36 | 44.24 | 43.44, 43.42, 46.43, 43.32 | no (random data) |
-| `loopskip` | 61.53, 61.13, 95.11, 62.02 | 67.30 | 60.67, 60.76, 86.20, 62.09 | no (random data) |
-| `loopnest` | 44.92, 44.63, 78.27, 44.60 |  | 44.42, 44.07, 73.16, 43.91 | no (random data) |
-| `scbias` | 42.27, 42.56, 56.21, 40.97 | 43.32 | 40.95, 41.15, 55.14, 40.98 | no (random data) |
-| `uop_falsehit` | 7.50, 9.14, 14.06, 3.52 |  | 3.52, 3.52, 9.14, 3.28 | no |
+| `loopcount` | 45.40, 44.89, 63.25, 44.35 | 47.27 | 44.56, 44.39, 60.57, 44.28 | no (random data) |
+| `looplong` | 43.62, 43.61, 46.69, 43.36 | 43.76 | 43.21, 43.30, 46.41, 43.32 | no (random data) |
+| `loopskip` | 62.27, 61.51, 95.11, 62.02 | 67.51 | 61.44, 60.85, 86.22, 62.09 | no (random data) |
+| `loopnest` | 44.68, 44.46, 78.28, 44.60 |  | 44.70, 44.78, 73.13, 43.91 | no (random data) |
+| `scbias` | 42.45, 42.78, 56.18, 40.97 | 42.81 | 41.22, 41.25, 55.12, 40.98 | no (random data) |
+| `uop_falsehit` | 7.97, 10.31, 9.38, 3.52 |  | 3.52, 3.52, 9.14, 3.28 | no |
 | `loop_one` | 1.50, 1.69, 1.69, 0.250 |  | 0.624, 0.624, 1.69, 0.250 | no |
 
-The two new predictors gain most on the loop programs (`loopskip` 67.30 to 61.53, `loopcount` 46.90
-to 45.39) and on `databranch` (29.57 to 25.56), add mispredicts on `bytecode` (0.242 to 0.244), and
-take `threebr` from 1.28 to 1.05. The loop predictor's restore keeps its entries in sync across
+The two new predictors gain most on the loop programs (`loopskip` 67.51 to 62.27, `loopcount` 47.27
+to 45.40) and on `databranch` (29.36 to 25.32), add mispredicts on `bytecode` (0.239 to 0.241), and
+take `threebr` from 1.28 to 1.08. The loop predictor's restore keeps its entries in sync across
 mispredicts of the loop body. Its counters (`make test`) before the restore of the two most recently
 advanced entries (the RTL before the two-entry checkpoint), with it, and with the restore of an
 entry saved out of sync that has resynced since (this RTL):
@@ -255,15 +257,15 @@ entry saved out of sync that has resynced since (this RTL):
 |---|---|---|---|
 | `databranch` | 3,179, 4,059, 4,059 | 882, 0, 0 | 97, 0, 0 of 1,015 |
 | `databranch_small` | 2,380, 4,059, 4,059 | 1,681, 0, 0 | 184, 0, 0 of 1,015 |
-| `loopcount` | 6,612, 6,690, 6,789 | 28, 73, 24 | 41, 29, 18 of 210 |
-| `loopcount_small` | 6,889, 6,892, 6,892 | 22, 10, 10 | 4, 4, 4 of 204 |
-| `loopskip` | 5,124, 5,141, 5,142 | 25, 4, 0 | 1, 2, 1 of 215 |
-| `loopskip_small` | 5,133, 5,155, 5,157 | 28, 7, 0 | 3, 1, 1 of 216 |
+| `loopcount` | 6,612, 6,690, 6,793 | 28, 73, 17 | 41, 29, 17 of 210 |
+| `loopcount_small` | 6,889, 6,892, 6,892 | 22, 10, 9 | 4, 4, 4 of 204 |
+| `loopskip` | 5,124, 5,141, 5,142 | 25, 4, 0 | 1, 2, 0 of 215 |
+| `loopskip_small` | 5,133, 5,155, 5,143 | 28, 7, 0 | 3, 1, 0 of 216 |
 
 Return and indirect-jump target mispredicts per 1,000 instructions, design and reference model
-with instant update (`make test`): `recurse` returns 1.19 and 0.63 large, 1.06 and 0.63 small;
-`deeprec` returns 4.23 and 3.79 large, 7.57 and 7.19 small; `dispatch` indirect jumps 8.43 and
-8.43 large, 11.04 and 15.58 small; `interp` indirect jumps 38.1 and 38.2 large, 38.3 and 38.3
+with instant update (`make test`): `recurse` returns 1.04 and 0.63 large, 1.01 and 0.63 small;
+`deeprec` returns 4.33 and 3.79 large, 7.59 and 7.19 small; `dispatch` indirect jumps 8.43 and
+8.43 large, 11.12 and 15.58 small; `interp` indirect jumps 38.1 and 38.2 large, 38.3 and 38.3
 small.
 
 ## Building and testing
