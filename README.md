@@ -79,10 +79,9 @@ cycle, this RTL holds the parts that stand on their own: a commit port of up to 
 cycle, a second PC read lane and the micro-op cache's two banks per way. Pair prediction and the
 fetch of two blocks per cycle are not built yet. No data corruption or hang is known.
 `doc/known_issues.rst` lists what is still missed or open. The main items are setup at the slow
-corner in the large build's layout, missed by 151.9 ps on this RTL (best figure -47.3 ps) on paths
-from the back-end redirect's valid input into the predictor arrays' SRAM addresses and S2's mismatch
-flop, 0.7 times the gshare on `threebr` and `bankloop` (which the reference model misses too), and
-delivery on `uop_quiet`.
+corner in the large build's layout, missed by 151.9 ps on this RTL (best figure -47.3 ps) with its
+worst path from the back-end redirect's valid input into S2's mismatch flop, 0.7 times the gshare on
+`threebr` and `bankloop` (which the reference model misses too), and delivery on `uop_quiet`.
 
 ## Measured results
 
