@@ -297,18 +297,23 @@ for the tests, and the mutants wait until the tests have passed. The log ends wi
 wall time and the ten slowest rows with their build and run times. The stages overlap, so their
 times do not add up.
 
-`.ci/run` of this RTL in a clean clone with an empty HOME took 25 minutes 42 seconds on an
-eight-core machine with nothing else running, and passed. Its stage wall times were lint 22 s,
-elaboration 2 s, unit benches 778 s, top-level rows 1,008 s, the team simulator's rows 590 s, proofs
-and their benches 365 s, coverage 7 s and mutants 534 s, the mutants starting when the tests had
-passed. The slowest builds are the two instrumented top-level testbenches (459 and 376 s), and the
-slowest unit benches build in about two minutes each. Before CI ran its stages at once, a run took
-46 minutes, most of the unit stage spent building the loop unit testbench (now about two minutes,
-from 15). The same run took 39 minutes with both layouts and an equivalence check on the machine.
+`.ci/run` of the RTL before the two-block commit port, in a clean clone with an empty HOME, took 25
+minutes 42 seconds on an eight-core machine with nothing else running, and passed. Its stage wall
+times were lint 22 s, elaboration 2 s, unit benches 778 s, top-level rows 1,008 s, the team
+simulator's rows 590 s, proofs and their benches 365 s, coverage 7 s and mutants 534 s, the mutants
+starting when the tests had passed. The slowest builds are the two instrumented top-level
+testbenches (459 and 376 s), and the slowest unit benches build in about two minutes each. Before CI
+ran its stages at once, a run took 46 minutes, most of the unit stage spent building the loop unit
+testbench (now about two minutes, from 15). The same run took 39 minutes with both layouts and an
+equivalence check on the machine. On this RTL, which adds four top-level rows, it passed in 42
+minutes 34 seconds in a clean clone with an empty HOME while both layouts, their equivalence checks,
+a gate-level run and other simulations shared the machine (lint 54 s, unit benches 1,394 s,
+top-level rows 1,784 s, the team simulator's rows 1,083 s, proofs 867 s, mutants 770 s). It was not
+timed on an idle machine.
 
-`make synth`, `make gate` and `make pnr` run outside CI. The layout of this RTL took 23 minutes for
-the small build on two threads and 30 for the large on four, and the equivalence checks 8 and 15
-minutes, with both builds and a CI run on the machine at once.
+`make synth`, `make gate` and `make pnr` run outside CI. The layout of the RTL before this one took
+23 minutes for the small build on two threads and 30 for the large on four, and the equivalence
+checks 8 and 15 minutes, with both builds and a CI run on the machine at once.
 
 `make test` closes with one line, `N passed, N failed, N known to fail`. Every top-level row checks
 the delivered stream against the ISA simulator's trace, the return stack and history against the
