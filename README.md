@@ -199,7 +199,7 @@ RTL before it and of this RTL, unit `u_fetch.u_uopc` of the per-unit run):
 |---|---|---|
 | SRAM macros | 160 `fakeram7_64x21`, 152 `fakeram_32x46` | 44 `fakeram_32x46`, 88 `fakeram_32x46` |
 | macro area | 9,029.6, 9,395.1 µm² | 2,719.6, 5,439.3 µm² |
-| standard-cell area | 3,202.7, 3,601.3 µm² | 1,837.4, 2,054.6 µm² |
+| standard-cell area | 3,202.7, 3,562.3 µm² | 1,837.4, 2,072.0 µm² |
 | flops | 3,320, 3,321 | 2,065, 2,066 |
 
 A 32-row macro holds about as many bits per µm² as a 64-row one, so the large build's macro area
