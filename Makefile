@@ -63,8 +63,9 @@ test-summary:
 	grep -h '^KNOWN' $(TEST_RESULTS) || true; \
 	echo "$$passed passed, $$failed failed, $$known known to fail"
 
-# Line and branch coverage of rtl/ and the corner cases, from the runs of make test. Below the
-# target is reported, while missing data, a failed row or an unreadable report fails.
+# Line and branch coverage of rtl/ and the corner cases, from the runs of make test. A total under
+# the target, a corner case that no row reached, missing data, a failed row or an unreadable
+# report fails.
 coverage:
 	$(PYTHON) dv/cov/report.py --build $(BUILD_DIR) --exclusions dv/cov/exclusions.txt --target 90
 

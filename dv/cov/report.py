@@ -306,8 +306,10 @@ def main():
         report.append(f"  {counter:28} {total:8} {len(rows):4}")
 
     verdict = []
+    missed = bool(cover_missed)
     for label, value in (("lines", line_pct), ("branches", branch_pct)):
         state = "met" if value >= args.target else "MISSED"
+        missed = missed or value < args.target
         verdict.append(f"{label} {value:.1f} % ({state})")
     verdict.append(f"corner cases {len(totals) - len(cover_missed)} of {len(totals)} reached"
                    + (f" (MISSED: {', '.join(cover_missed)})" if cover_missed else ""))
@@ -318,11 +320,12 @@ def main():
     with open(os.path.join(out, "report.txt"), "w") as handle:
         handle.write("\n".join(report) + "\n")
     print("\n".join(report))
+    return 1 if missed else 0
 
 
 if __name__ == "__main__":
     try:
-        main()
+        sys.exit(main())
     except (CoverageError, OSError, subprocess.CalledProcessError) as error:
         print(f"coverage: {error}", file=sys.stderr)
         sys.exit(1)
