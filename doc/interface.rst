@@ -165,7 +165,9 @@ Micro-op fields (``sq_uop_t``):
        instruction (16 bits zero-extended when compressed)
    * - ``imm``
      - sign-extended immediate of the instruction's format, the combined value of a fused pair, or,
-       for a fetch fault, the byte distance from the PC to the faulting address (0 or 2)
+       for a fetch fault, the byte distance from the PC to the faulting address (0 or 2). Shifts by
+       an immediate carry the shift amount. csrrwi, csrrsi and csrrci carry the zero-extended
+       5-bit zimm, and the register forms 0.
    * - ``rd_valid``, ``rd_fp``
      - the instruction writes rd (never integer x0), and whether it is an FP register
    * - ``rs1_valid``, ``rs1_fp``, ``rs2_valid``, ``rs2_fp``, ``rs3_valid``
@@ -215,8 +217,9 @@ part) is not fused, because the micro-op's immediate could not hold it. Micro-op
    * - illegal instruction, fetch fault
      - Exception
 
-The immediate is 0 for fence, fence.i, system, atomic and floating-point instructions, and fence
-and fence.i set no register valid bits.
+The immediate is 0 for fence, fence.i, system and atomic instructions and for floating-point
+instructions other than flw, fld, fsw and fsd, which carry their address offset. Fence and fence.i
+set no register valid bits.
 
 
 Redirect port
@@ -304,7 +307,8 @@ The request is a valid/ready handshake and is held stable until accepted. At mos
 outstanding. Each request gets exactly one response, in order, which is always accepted. The
 response gives the leaf translation: physical page number, page size (4 KiB, 2 MiB, 1 GiB, 512 GiB),
 the PTE's execute, user and global bits, the PMP execute permission, and the page-fault and
-access-fault outcome of the walk. In Bare mode the shared TLB answers with the identity mapping and
+access-fault outcome of the walk. For a superpage the ppn bits below the page size are ignored.
+In Bare mode the shared TLB answers with the identity mapping and
 the PMP result. A fetch is permitted when ``x`` and ``pmp_x`` are set, and in user mode ``u`` is
 set, in supervisor mode ``u`` is clear. A missing execute or user permission gives an instruction
 page fault and a missing PMP permission an instruction access fault.
@@ -321,9 +325,10 @@ write allocate) and ``prot`` is 0b100 (instruction, secure, unprivileged). IDs 0
 either a demand miss or a next-line prefetch, and both look the same on the bus. A prefetch never
 takes the last free ID, so a demand miss always finds one while fewer than three reads are
 outstanding. Responses with
-different IDs may come in any order. ``axi_r_ready_o`` may be low when the data array is busy, and
-it is low in the two cycles after a back-end redirect, when the redirect target and the block
-after it are read. A
+different IDs may come in any order. ``axi_r_ready_o`` may be low when the data array is busy, it
+is low in the two cycles after a back-end redirect, when the redirect target and the block after it
+are read, and it is low while the block in F1 waits for F2, so a refill stays outstanding for as
+long as the back end takes no micro-ops. A
 response other than OKAY on any beat installs nothing, and a fetch that waits on that line gets an
 instruction access fault.
 
