@@ -488,6 +488,10 @@ module sq_tb_backend
     if (redirect.kind == SqRedirMispredict && scheduled_return) begin
       sq_tb_cover_pkg::sq_tb_cover_return_mispredict();
     end
+    if (sq_tb_cover_pkg::sq_tb_cover_fused_edge(pagemap.to_physical(u64_t'(redirect.target)),
+                                                FetchBytes)) begin
+      sq_tb_cover_pkg::sq_tb_cover_hit(sq_tb_cover_pkg::CoverFusedEdgeRedirect);
+    end
     penalty_armed = 1;
     penalty_idx = k;
     penalty_target = redirect.target;
@@ -1203,6 +1207,7 @@ module sq_tb_backend
     uops_dropped = 0;
     insns_checked = 0;
     uops_checked = 0;
+    sq_tb_cover_pkg::sq_tb_cover_watch(sq_tb_cover_pkg::CoverFusedEdgeRedirect);
     if (CommitLanes > 1) begin
       sq_tb_cover_pkg::sq_tb_cover_watch(sq_tb_cover_pkg::CoverCommitPair);
       sq_tb_cover_pkg::sq_tb_cover_watch(sq_tb_cover_pkg::CoverCommitPairRedirect);

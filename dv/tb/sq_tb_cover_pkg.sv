@@ -15,6 +15,8 @@ package sq_tb_cover_pkg;
     CoverFillWaitEvict,
     CoverEdgeAfterWrongPath,
     CoverStubHit,
+    CoverFusedEdgeLookup,
+    CoverFusedEdgeRedirect,
     CoverMispredictRenamed,
     CoverReplayRenamed,
     CoverPredecodePartnerPending,
@@ -53,6 +55,8 @@ package sq_tb_cover_pkg;
       CoverFillWaitEvict: return "fill_wait_evict";
       CoverEdgeAfterWrongPath: return "edge_after_wrong_path";
       CoverStubHit: return "stub_hit";
+      CoverFusedEdgeLookup: return "fused_edge_lookup";
+      CoverFusedEdgeRedirect: return "fused_edge_redirect";
       CoverMispredictRenamed: return "even_mispredict_renamed";
       CoverReplayRenamed: return "even_replay_renamed";
       CoverPredecodePartnerPending: return "predecode_partner_pending";
@@ -72,6 +76,25 @@ package sq_tb_cover_pkg;
 
   function automatic void sq_tb_cover_hit(sq_tb_cover_e point);
     cover_hits[point]++;
+  endfunction
+
+  function automatic int unsigned image_halfword(u64_t paddr);
+    return int'((memory.read64(paddr) >> (8 * paddr[2:0])) & 'hffff);
+  endfunction
+
+  // A lui/addi or auipc/jalr pair that fuses, whose first instruction starts in the last halfword
+  // of a packet and ends in the next packet of the same page, read from the memory image
+  function automatic bit sq_tb_cover_fused_edge(u64_t paddr, int unsigned packet_bytes);
+    int unsigned first;
+    int unsigned second;
+    sq_tb_expect_t fused;
+    if (memory == null) return 0;
+    if ((paddr & u64_t'(packet_bytes - 1)) != u64_t'(packet_bytes - 2)) return 0;
+    if (((paddr + 2) & u64_t'((1 << sq_pkg::PageBits) - 1)) == 0) return 0;
+    first = image_halfword(paddr) | (image_halfword(paddr + 2) << 16);
+    if (first[1:0] != 2'b11) return 0;
+    second = image_halfword(paddr + 4) | (image_halfword(paddr + 6) << 16);
+    return sq_tb_fuse(first, 1'b0, second, second[1:0] != 2'b11, fused);
   endfunction
 
   // An overflow and a redirect in the same time step are ordered by time alone, so the count does

@@ -1,6 +1,7 @@
 // Follows micro-op cache lookups, the packets it hits, its evictions and fence.i, for the corner
 // case of fence.i over cached code, for a fill that waits in the fill buffer across fence.i or an
-// eviction of its line, and for the redirect penalty of micro-op cache hits
+// eviction of its line, for lookups of a block that holds the first half of a fused pair, and for
+// the redirect penalty of micro-op cache hits
 module sq_tb_cover_uopc
   import sq_pkg::*;
   import sq_tb_pkg::*;
@@ -51,6 +52,7 @@ module sq_tb_cover_uopc
     sq_tb_cover_watch(CoverFillWaitFenceI);
     sq_tb_cover_watch(CoverFillWaitEvict);
     sq_tb_cover_watch(CoverEdgeAfterWrongPath);
+    sq_tb_cover_watch(CoverFusedEdgeLookup);
     sq_tb_uopc_pkg::uopc_watched = 1'b1;
     sq_tb_uopc_pkg::packet_bytes = Cfg.FetchBytes;
   end
@@ -91,6 +93,9 @@ module sq_tb_cover_uopc
       if (hit_taken_i || miss_taken_i) begin
         sq_tb_uopc_pkg::note_lookup(int'(lookup_block_i.ftq_idx), u64_t'(lookup_block_i.start_pc),
                                     hit_taken_i);
+        if (sq_tb_cover_fused_edge(lookup_paddr, Cfg.FetchBytes)) begin
+          sq_tb_cover_hit(CoverFusedEdgeLookup);
+        end
       end
       if (hit_taken_i) sq_tb_uopc_pkg::note_hit(lookup_paddr, lookup_set);
       if (evict_valid_i) sq_tb_uopc_pkg::evict(int'(evict_set_i));
