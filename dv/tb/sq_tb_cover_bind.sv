@@ -20,10 +20,13 @@ bind sq_predecode sq_tb_cover_predecode u_cover_predecode (
 );
 
 // The registered pre-decode redirect meets the back-end redirect at the predictor's arbiter
-bind sq_ifu sq_tb_cover_redirects u_cover_redirects (
+bind sq_ifu sq_tb_cover_redirects #(
+    .Cfg(Cfg)
+) u_cover_redirects (
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
     .backend_redirect_i  (redirect_valid_i),
+    .backend_target_i    (redirect_i.target),
     .predecode_redirect_i(u_bpu.pd_redirect_i.valid),
     .refill_beat_i       (axi_r_valid_i && axi_r_ready_o)
 );

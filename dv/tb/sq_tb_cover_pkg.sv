@@ -11,6 +11,7 @@ package sq_tb_cover_pkg;
     CoverRedirectsMeetRefill,
     CoverRasOverflowMispredict,
     CoverUpdateMeetsRead,
+    CoverStraddleRedirectAged,
     CoverFillWaitFenceI,
     CoverFillWaitEvict,
     CoverEdgeAfterWrongPath,
@@ -36,6 +37,14 @@ package sq_tb_cover_pkg;
   // Blocks that left F1 translated by an ITLB refill, by FTQ index
   bit block_after_tlb_miss[longint unsigned];
 
+  // Rising edges counted at the falling edge before them, so every monitor of one rising edge
+  // reads the same number
+  longint unsigned cover_edge;
+
+  // Edges that end cycle 2 of a back-end redirect to a straddling target, the cycle in which the
+  // block after the target is due
+  bit straddle_next_due[longint unsigned];
+
   // Return-stack overflows not yet followed by a return mispredict
   bit ras_overflow_pending;
   time ras_overflow_first;
@@ -49,6 +58,7 @@ package sq_tb_cover_pkg;
       CoverRedirectsMeetRefill: return "redirects_meet_refill";
       CoverRasOverflowMispredict: return "ras_overflow_mispredict";
       CoverUpdateMeetsRead: return "update_meets_read";
+      CoverStraddleRedirectAged: return "straddle_redirect_aged";
       CoverFillWaitFenceI: return "fill_wait_fence_i";
       CoverFillWaitEvict: return "fill_wait_evict";
       CoverEdgeAfterWrongPath: return "edge_after_wrong_path";
@@ -95,6 +105,22 @@ package sq_tb_cover_pkg;
     cover_hits[CoverRasOverflowMispredict]++;
     ras_overflow_pending = 1'b0;
     ras_overflow_counted = $time;
+  endfunction
+
+  // A later redirect squashes the target path of an earlier one. The entry due at this edge stays
+  // for the update monitors of the same edge.
+  function automatic void sq_tb_cover_backend_redirect(bit straddling);
+    longint unsigned stale[$];
+    foreach (straddle_next_due[due]) if (due != cover_edge) stale.push_back(due);
+    foreach (stale[i]) straddle_next_due.delete(stale[i]);
+    if (straddling) straddle_next_due[cover_edge+2] = 1'b1;
+  endfunction
+
+  // An update queue holds an aged update at this edge, counted once per redirect
+  function automatic void sq_tb_cover_aged_update();
+    if (!straddle_next_due.exists(cover_edge)) return;
+    cover_hits[CoverStraddleRedirectAged]++;
+    straddle_next_due.delete(cover_edge);
   endfunction
 
   // Names of the +cover=NAME[,NAME...] knob, or of +cover_none= with none set

@@ -1,21 +1,42 @@
 // Counts cycles in which both redirects reach the arbiter while a refill beat is taken, and every
-// pre-decode redirect
+// pre-decode redirect. Marks every back-end redirect whose target is a 32-bit instruction in the
+// last halfword of its packet, read from the testbench's memory.
 module sq_tb_cover_redirects
+  import sq_pkg::*;
+  import sq_tb_pkg::*;
   import sq_tb_cover_pkg::*;
-(
+#(
+    parameter sq_cfg_t Cfg = SqLargeCfg
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic backend_redirect_i,
+    input sq_vaddr_t backend_target_i,
     input logic predecode_redirect_i,
     input logic refill_beat_i
 );
 
+  localparam u64_t PacketMask = u64_t'(Cfg.FetchBytes - 1);
+
+  function automatic bit straddling(u64_t target);
+    u64_t paddr;
+    if ((target & PacketMask) != PacketMask - 1 || memory == null || pagemap == null) return 1'b0;
+    paddr = pagemap.to_physical(target);
+    return ((memory.read64(paddr) >> (8 * paddr[2:0])) & 64'h3) == 64'h3;
+  endfunction
+
   initial sq_tb_cover_watch(CoverRedirectsMeetRefill);
 
+  always @(negedge clk_i) cover_edge++;
+
   always @(posedge clk_i) begin
+    if (!rst_ni) straddle_next_due.delete();
     if (rst_ni && predecode_redirect_i) predecode_redirects++;
     if (rst_ni && backend_redirect_i && predecode_redirect_i && refill_beat_i) begin
       sq_tb_cover_hit(CoverRedirectsMeetRefill);
+    end
+    if (rst_ni && backend_redirect_i) begin
+      sq_tb_cover_backend_redirect(straddling(u64_t'(backend_target_i)));
     end
   end
 

@@ -1,5 +1,6 @@
 // Counts cycles in which an aged update holds S0. In the cycle after a redirect S0 makes its read
-// anyway, and that cycle does not count.
+// anyway, and that cycle does not count. An aged update in the cycle in which the block after a
+// straddling back-end redirect target is due counts apart, whether or not it holds S0.
 module sq_tb_cover_updq
   import sq_tb_cover_pkg::*;
 (
@@ -9,10 +10,14 @@ module sq_tb_cover_updq
     input logic pred_valid_i
 );
 
-  initial sq_tb_cover_watch(CoverUpdateMeetsRead);
+  initial begin
+    sq_tb_cover_watch(CoverUpdateMeetsRead);
+    sq_tb_cover_watch(CoverStraddleRedirectAged);
+  end
 
   always @(posedge clk_i) begin
     if (rst_ni && aged_i && !pred_valid_i) sq_tb_cover_hit(CoverUpdateMeetsRead);
+    if (rst_ni && aged_i) sq_tb_cover_aged_update();
   end
 
 endmodule
