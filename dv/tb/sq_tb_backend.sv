@@ -85,6 +85,13 @@ module sq_tb_backend
     bit edge_target;
   } penalty_t;
 
+  // How the back end ends a fence.i
+  typedef enum int {
+    FenceRestartAfter,
+    FenceRestartWith,
+    FenceTrapWith
+  } fence_end_e;
+
   // Why a cycle of the delivery window carried fewer correct micro-ops than the decode width
   typedef enum int {
     ShortNotReady,
@@ -166,6 +173,11 @@ module sq_tb_backend
   bit context_pending;
   sq_asid_t next_asid;
   sq_satp_mode_e next_mode;
+
+  // fence.i whose interrupt waits for the next micro-op delivered
+  bit fence_trap_wait;
+  int fence_idx;
+  int fence_offset;
 
   int commits;
 
@@ -302,6 +314,7 @@ module sq_tb_backend
     scheduled_sfence = 0;
     fence_pending = 0;
     context_pending = 0;
+    fence_trap_wait = 0;
     ended = 0;
     done = 0;
     penalty_armed = 0;
@@ -1029,13 +1042,57 @@ module sq_tb_backend
     // fence.i: make the older stores visible, flush, and restart after it
     if (e.cls == SqUopFenceI) begin
       apply_stores_through(expect_index - 1);
-      fence_pending = 1;
       fences++;
       sq_tb_ref_time_pkg::restart_at(expect_index);
-      decide(SqRedirRestart, idx, int'(uop.offset), 1'b0, trace.successor(expect_index - 1),
-             1 + rng.range(0, knobs.mispredict_delay));
+      case (fence_end())
+        FenceRestartWith: begin
+          fence_pending = 1;
+          decide(SqRedirRestart, idx, int'(uop.offset), 1'b0, trace.successor(expect_index - 1), 0);
+        end
+        FenceTrapWith: wait_for_interrupt(idx, int'(uop.offset));
+        default: begin
+          fence_pending = 1;
+          decide(SqRedirRestart, idx, int'(uop.offset), 1'b0, trace.successor(expect_index - 1),
+                 1 + rng.range(0, knobs.mispredict_delay));
+        end
+      endcase
       inject_floor = records.size();
     end
+  endfunction
+
+  // fence_redirect_pct and fence_trap_pct share one draw, which rows without them never make
+  function automatic fence_end_e fence_end();
+    int unsigned draw;
+    if (knobs.fence_redirect_pct == 0 && knobs.fence_trap_pct == 0) return FenceRestartAfter;
+    draw = rng.range(0, 99);
+    if (draw < knobs.fence_trap_pct) return FenceTrapWith;
+    if (draw < knobs.fence_trap_pct + knobs.fence_redirect_pct) return FenceRestartWith;
+    return FenceRestartAfter;
+  endfunction
+
+  // An interrupt taken after fence.i waits for the next micro-op delivered, which the front end
+  // may have fetched before the flush. Its Trap names that micro-op and goes out with the pulse.
+  function automatic void wait_for_interrupt(int idx, int offset);
+    arrival_t waiting[$] = inbound;
+    window   = 1;
+    youngest = idx;
+    inbound.delete();
+    fence_trap_wait = 1;
+    fence_idx = idx;
+    fence_offset = offset;
+    expect_stub = 1;
+    resume_pc = trace.successor(expect_index - 1);
+    interrupts++;
+    foreach (waiting[i]) if (fence_trap_wait) trap_after_fence(waiting[i].uop);
+  endfunction
+
+  function automatic void trap_after_fence(sq_uop_t uop);
+    int idx = int'(uop.ftq_idx);
+    if (age(idx) >= FtqEntries || age(idx) < age(fence_idx)) return;
+    if (idx == fence_idx && int'(uop.offset) <= fence_offset) return;
+    fence_trap_wait = 0;
+    fence_pending   = 1;
+    decide(SqRedirTrap, idx, int'(uop.offset), 1'b1, StubPc, 0);
   endfunction
 
   // replay_even: name the block of the last back-end redirect again while it has uncommitted
@@ -1201,6 +1258,7 @@ module sq_tb_backend
     fused = 0;
     predecode_seen = 0;
     uops_dropped = 0;
+    sq_tb_cover_pkg::sq_tb_cover_watch(sq_tb_cover_pkg::CoverFenceIMeetsRedirect);
     insns_checked = 0;
     uops_checked = 0;
     if (CommitLanes > 1) begin
@@ -1332,6 +1390,7 @@ module sq_tb_backend
           if (uop_valid_i[lane]) begin
             arrival_t arrival;
             uop_transfers++;
+            if (fence_trap_wait) trap_after_fence(uop_i[lane]);
             if (window || ended) begin
               uops_dropped++;
             end else begin
@@ -1347,6 +1406,8 @@ module sq_tb_backend
       if (uop_ready_o || redirect_valid_o) offer_waiting = 0;
 
       // Redirect that this edge samples
+      if (redirect_valid_o && fence_i_o)
+        sq_tb_cover_pkg::sq_tb_cover_hit(sq_tb_cover_pkg::CoverFenceIMeetsRedirect);
       if (redirect_valid_o) redirect_sampled(redirect_o);
       note_ftq_held();
 
@@ -1379,10 +1440,12 @@ module sq_tb_backend
       redirect_valid_o <= 1'b0;
       fence_i_o <= 1'b0;
       sfence_vma_o <= 1'b0;
+      // A redirect scheduled with no delay goes out with the pulse
       if (fence_pending) begin
         fence_i_o <= 1'b1;
         fence_pending = 0;
-      end else if (scheduled && cycle >= scheduled_cycle) begin
+      end
+      if (scheduled && cycle >= scheduled_cycle) begin
         redirect_valid_o <= 1'b1;
         redirect_o <= scheduled_redirect;
         scheduled = 0;

@@ -24,6 +24,7 @@ package sq_tb_cover_pkg;
     CoverPcReadPair,
     CoverPcReadSame,
     CoverPcReadNext,
+    CoverFenceIMeetsRedirect,
     CoverCases
   } sq_tb_cover_e;
 
@@ -62,6 +63,7 @@ package sq_tb_cover_pkg;
       CoverPcReadPair: return "pc_read_pair";
       CoverPcReadSame: return "pc_read_same";
       CoverPcReadNext: return "pc_read_next";
+      CoverFenceIMeetsRedirect: return "fence_i_meets_redirect";
       default: return "unknown";
     endcase
   endfunction
