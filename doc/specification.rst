@@ -1480,10 +1480,19 @@ first micro-op is the edge micro-op at offset -1, that micro-op goes into the fi
 stub's line, with its offset changed to H-1, and the next block's own fill is dropped. Because a
 stub has no rows, a third block can leave F2 while the stub and the next block still hold both
 records, and that block is not installed. A stub is not installed when its next packet lies in
-another page, when an allocation is reported in the cycle it leaves F2, or when the edge
-instruction is a branch or jump. A CFI is left out because the predictors see it at slot offset 0
-of the next block, and a back-end redirect for it names that block. A target at such a CFI still
-takes the instruction-cache path.
+another page or when an allocation is reported in the cycle it leaves F2.
+
+A stub line holds exactly one 32-bit instruction that is not a control transfer. The edge micro-op
+is taken only when its length is two halfwords and it is not a branch, a jump, a fused pair (a
+``lui`` or ``auipc`` fused with the instruction after it) or an exception. Otherwise the stub gets
+no line and the next block's fill is dropped as well, so a target at the edge instruction takes the
+instruction-cache path. A control transfer is left out because the predictors see it at slot offset
+0 of the next block, and a back-end redirect for it names that block. A fused pair is left out
+because the hit serves only one halfword past the stub's packet and the next block skips only its
+first halfword, so the second instruction of the pair would be lost. An exception is left out
+because a block that faults is not installed. For example, in the small build a ``lui x7`` at
+0x8003_000e that fuses with the ``addi x7`` at 0x8003_0012 leaves the stub of 0x8003_000e without a
+line, and the pair is delivered with the block at 0x8003_0010 at offset -1.
 
 After a hit on a stub line, the pending state says that the half is pending and already served. The
 next block, when it starts at the following packet base with the next FTQ index, enters F2 and the

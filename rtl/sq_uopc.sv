@@ -744,6 +744,23 @@ module sq_uopc
   assert property (@(posedge clk_i) disable iff (!rst_ni) (valid_q[dup_set_q] & dup_clear_q) == '0)
   else $error("sq_uopc: a second copy of a block stays valid after its lookup");
 
+  // A stub line holds one 32-bit instruction at its packet's last halfword
+  sq_uop_t stub_line_uop;
+  logic stub_line_excluded;
+  logic unused_stub_line;
+
+  assign stub_line_uop = sq_uop_t'({FtqIdxBits'(0), buf_uop[0]});
+  assign stub_line_excluded = stub_line_uop.cls inside {
+      SqUopBranch, SqUopJal, SqUopJalr, SqUopFusedLi, SqUopFusedCall, SqUopException
+  };
+  assign unused_stub_line = ^stub_line_uop;
+
+  a_stub_line_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_write && buf_stub |-> (buf_lanes == DecodeWidth'(1)) && !stub_line_excluded &&
+      (stub_line_uop.offset == sq_offset_t'(Halfwords - 1)) && (stub_line_uop.len_hw == 3'd2))
+  else $error("sq_uopc: stub line without exactly one plain 32-bit instruction");
+
   a_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {hit_o, build_q, open_valid_q, fill_go, fence_pending_q}

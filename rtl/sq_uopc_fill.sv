@@ -142,16 +142,21 @@ module sq_uopc_fill
   assign row_match = row_valid_i && head_live && !head.stub && (row_uop_i[0].ftq_idx == head.idx);
   assign row_first = row_uop_i[0].offset == first_offset;
 
-  // The stub's instruction is the edge micro-op that starts the next block's first row. A control
-  // transfer is left out, because the predictors see it at offset 0 of the next block.
+  // The stub's instruction is the edge micro-op that starts the next block's first row, taken only
+  // when it is one 32-bit instruction that is neither a control transfer nor an exception. The
+  // predictors see a control transfer at offset 0 of the next block. A fused pair is left out
+  // because the hit serves one halfword past the packet and the next block skips only one.
   logic stub_match;
+  logic stub_single;
   logic load_stub;
   sq_uop_t stub_uop;
 
+  assign stub_single = (row_uop_i[0].len_hw == 3'd2) && !(row_uop_i[0].cls inside {
+      SqUopBranch, SqUopJal, SqUopJalr, SqUopFusedLi, SqUopFusedCall, SqUopException
+  });
   assign stub_match = row_valid_i && head_live && head.stub && (row_uop_i[0].ftq_idx == sq_ftq_next(
       head.idx, Cfg.FtqEntries
-  )) && (row_uop_i[0].offset == sq_offset_t'(-1)) &&
-      !(row_uop_i[0].cls inside {SqUopBranch, SqUopJal, SqUopJalr});
+  )) && (row_uop_i[0].offset == sq_offset_t'(-1)) && stub_single;
 
   always_comb begin
     stub_uop = row_uop_i[0];

@@ -220,7 +220,7 @@ module tb;
   // A stub leaves F2 with only the first half of an edge instruction, then the next block leaves F2
   // and its first row, led by the edge micro-op, leaves F4
   task automatic fill_stub(input int tag, input sq_vaddr_t pc, input sq_ppn_t ppn, input int way,
-                           input sq_uop_class_e edge_class);
+                           input sq_uop_class_e edge_class, input int edge_len = 2);
     blk_valid = 1'b1;
     blk_idx = sq_ftq_idx_t'(tag);
     blk_pc = pc;
@@ -250,7 +250,7 @@ module tb;
       row_uop[lane] = make_uop(tag + 1, lane, -1);
       row_uop[lane].ftq_idx = sq_ftq_idx_t'(tag + 1);
     end
-    row_uop[0].len_hw = 3'd2;
+    row_uop[0].len_hw = 3'(edge_len);
     row_uop[0].cls = edge_class;
     @(posedge clk);
     #1 row_valid = 1'b0;
@@ -762,6 +762,20 @@ module tb;
     lookup(pc, PpnA, 1'b0, 43, Halfwords - 1, 1'b0, packet_pc(44, 0));
     expect_miss("stub whose edge instruction is a branch");
 
+    // A fused pair at the edge, of either class, and an exception are left out as well, and the
+    // next block's fill goes with the stub's record
+    fill_stub(43, pc, PpnA, 1, SqUopFusedLi, 4);
+    lookup(pc, PpnA, 1'b0, 43, Halfwords - 1, 1'b0, packet_pc(44, 0));
+    expect_miss("stub whose edge instruction is a fused lui and addi");
+    lookup(packet_pc(44, 0), PpnA, 1'b1, 44, Halfwords - 1, 1'b0, packet_pc(45, 0));
+    expect_miss("block after a stub left without a line");
+    fill_stub(43, pc, PpnA, 1, SqUopFusedCall, 4);
+    lookup(pc, PpnA, 1'b0, 43, Halfwords - 1, 1'b0, packet_pc(44, 0));
+    expect_miss("stub whose edge instruction is a fused auipc and jalr");
+    fill_stub(43, pc, PpnA, 1, SqUopException);
+    lookup(pc, PpnA, 1'b0, 43, Halfwords - 1, 1'b0, packet_pc(44, 0));
+    expect_miss("stub whose edge instruction faults");
+
     // fence.i clears everything, and nothing fills until a back-end redirect
     fence_i = 1'b1;
     @(posedge clk);
@@ -865,7 +879,7 @@ module tb;
     enable = 1'b1;
 
     $display("tb_uopc %s: %0d checks, %0d errors", Small ? "small" : "large", checks, errors);
-    if (errors != 0 || checks < 139) $fatal(1, "tb_uopc FAILED");
+    if (errors != 0 || checks < 143) $fatal(1, "tb_uopc FAILED");
     $display("tb_uopc PASSED");
     $finish;
   end
