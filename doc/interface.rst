@@ -473,6 +473,8 @@ Requests that meet
      - the refill completes and installs its line; a squashed fetch stops waiting for it
    * - fence.i and a refill in flight
      - the refill is drained and its data discarded; no later miss waits on it
+   * - fence.i and a back-end redirect in the same cycle
+     - the redirect ends the stop; refills in flight are still discarded
    * - clear and set of one I-cache valid bit in the same cycle
      - the clear wins
    * - sfence.vma or a context change and an outstanding TLB request

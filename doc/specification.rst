@@ -1039,8 +1039,9 @@ request.
 
 fence.i clears every valid bit of the instruction cache and drops the data of refills in flight.
 An MSHR that was in flight at the pulse never matches a new miss and installs nothing. From the
-pulse to the next back-end redirect no refill is installed. A clear and a set of one valid bit in
-the same cycle leave it clear. sfence.vma flushes the whole ITLB, and a TLB request outstanding
+pulse to the next back-end redirect no refill is installed, and a back-end redirect in the pulse's
+own cycle ends this stop at once, in the micro-op cache as well. A clear and a set of one valid bit
+in the same cycle leave it clear. sfence.vma flushes the whole ITLB, and a TLB request outstanding
 across it, or across a change of privilege, translation mode or ASID, is sent again.
 
 Reset

@@ -201,13 +201,14 @@ module sq_icache
       .axi_r_ready_o   (axi_r_ready_o)
   );
 
-  // fence.i window: no allocation until the back end redirects
+  // fence.i window: no allocation until the back end redirects. A redirect in the pulse's own
+  // cycle ends it too, because the back end sends no other.
   logic fence_pending_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) fence_pending_q <= 1'b0;
-    else if (fence_i_i) fence_pending_q <= 1'b1;
     else if (backend_redirect_i) fence_pending_q <= 1'b0;
+    else if (fence_i_i) fence_pending_q <= 1'b1;
   end
 
   // Valid bits
@@ -525,6 +526,10 @@ module sq_icache
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       backend_redirect_i ##2 rd_req_i |=> blocked_q == '0)
   else $error("%m: refill write met the second read after a back-end redirect");
+
+  a_redirect_ends_fence :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) backend_redirect_i |=> !fence_pending_q)
+  else $error("%m: fence.i window open after a back-end redirect");
 
   a_valid_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(

@@ -132,14 +132,15 @@ module sq_uopc
 
   localparam int unsigned LineBits = $bits(line_t);
 
-  // fence.i window and the fill enable
+  // fence.i window and the fill enable. A back-end redirect in the pulse's own cycle ends the
+  // window too, because the back end sends no other.
   logic fence_pending_q;
   logic cancel_all;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) fence_pending_q <= 1'b0;
-    else if (fence_i_i) fence_pending_q <= 1'b1;
     else if (backend_redirect_i) fence_pending_q <= 1'b0;
+    else if (fence_i_i) fence_pending_q <= 1'b1;
   end
 
   assign cancel_all = fence_i_i || fence_pending_q || !enable_i;
@@ -743,6 +744,10 @@ module sq_uopc
   a_one_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (valid_q[dup_set_q] & dup_clear_q) == '0)
   else $error("sq_uopc: a second copy of a block stays valid after its lookup");
+
+  a_redirect_ends_fence :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) backend_redirect_i |=> !fence_pending_q)
+  else $error("sq_uopc: fence.i window open after a back-end redirect");
 
   // A stub line holds one 32-bit instruction at its packet's last halfword
   sq_uop_t stub_line_uop;

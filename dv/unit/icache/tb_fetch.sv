@@ -1026,6 +1026,22 @@ module tb;
     axi_lat_max = 25;
   endtask
 
+  // fence.i and the back-end redirect that ends it in the same cycle: the next miss and its
+  // prefetch are requested
+  task automatic test_fence_with_redirect();
+    int ar_before;
+    quiet();
+    set_context(SqPrivS, SqSatpSv39, 16'd1, 1'b0, 1'b1, 1'b1);
+    fetch_once(48'h40_0d00);
+    wait_bursts();
+    ar_before = n_ar;
+    req_fence = 1'b1;
+    req_redirect = SqSrcBackend;
+    wait_cycles(2);
+    fetch_once(48'h40_0d00);
+    wait_for("refill and prefetch after fence.i with its redirect", n_ar, ar_before + 2);
+  endtask
+
   // Bus errors on the first and on the last beat of a line
   task automatic test_bus_error();
     int faults;
@@ -1363,6 +1379,7 @@ module tb;
     test_throughput();
     test_context_tags();
     test_fence();
+    test_fence_with_redirect();
     test_bus_error();
     test_stale();
     test_prefetch();

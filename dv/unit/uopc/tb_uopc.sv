@@ -793,6 +793,21 @@ module tb;
     lookup(pc, PpnA, 1'b0, 7, Halfwords - 1, 1'b0, packet_pc(15, 0));
     expect_hit("fill after the redirect", 7, 0, 2, 1'b0);
 
+    // A back-end redirect in the cycle of the fence.i pulse ends the stop as well
+    fence_i = 1'b1;
+    backend_redirect = 1'b1;
+    @(posedge clk);
+    #1 fence_i = 1'b0;
+    backend_redirect = 1'b0;
+    #1;
+    checks++;
+    if (fill_blocked !== 1'b0) fail("fills blocked after fence.i with its redirect");
+    lookup(pc, PpnA, 1'b0, 7, Halfwords - 1, 1'b0, packet_pc(15, 0));
+    expect_miss("after fence.i with its redirect");
+    fill(7, pc, PpnA, 0, 1'b0, 2, Halfwords - 1, no_cfi());
+    lookup(pc, PpnA, 1'b0, 7, Halfwords - 1, 1'b0, packet_pc(15, 0));
+    expect_hit("fill after fence.i with its redirect", 7, 0, 2, 1'b0);
+
     // Two copies of one block, installed because both missed before the first was written. The
     // lookup serves the lowest way and removes the other copy.
     pc = packet_pc(30, 0);
@@ -879,7 +894,7 @@ module tb;
     enable = 1'b1;
 
     $display("tb_uopc %s: %0d checks, %0d errors", Small ? "small" : "large", checks, errors);
-    if (errors != 0 || checks < 143) $fatal(1, "tb_uopc FAILED");
+    if (errors != 0 || checks < 147) $fatal(1, "tb_uopc FAILED");
     $display("tb_uopc PASSED");
     $finish;
   end
