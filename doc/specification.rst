@@ -57,8 +57,8 @@ configuration and the bus types.
      - 4, 4, 8 cycles
      - 4, 4, 8 cycles
    * - TAGE tagged tables, history lengths
-     - 6 tables of 1024 rows: 4, 19, 46, 111, 266, 640
-     - 4 tables of 512 rows: 4, 20, 51, 128
+     - 6 tables of 1024 rows: 8, 19, 46, 111, 266, 640
+     - 4 tables of 512 rows: 8, 20, 51, 128
    * - global history buffer
      - 1024 bits
      - 256 bits
@@ -235,15 +235,17 @@ was predicted for another branch, and only the base learns). With outcome ``o``:
 We allocate in every free table above the provider, not only in the shortest one. With a single
 allocation, two branches whose entries share a row and slot of the shortest free table keep
 replacing each other there and never reach a longer history, and a branch that needs a long
-history takes one mispredict per table to get there. Table 0 takes only the newest 4 bits, so
-that a branch whose outcome follows the last few branches is learned from few patterns.
+history takes one mispredict per table to get there.
 
 Other changes were run in the reference model (``make ref-mpki``) and not taken. A pseudo-random
 skip of the first free table also ends the thrash of two branches in one slot, but costs
 ``threebr`` and ``sort`` in the small build. Allocating in exactly two tables thrashes ``bankloop``
 in the large build. The branch offset in the tag, path bits of taken CFIs in the index, a longer
 table 1 (which the indirect predictor shares) and a stronger counter on allocation gained nothing
-on the programs that miss the gshare ratio, or lost on others.
+on the programs that miss the gshare ratio, or lost on others. A table 0 of 4 bits learns a branch
+that follows the last few branches from fewer patterns. It lowers the model's MPKI on ``sort``,
+``recurse``, ``threebr``, ``treewalk`` and ``databranch``, and raises it on ``bytecode``,
+``dispatch``, ``deeprec``, ``looplong`` and ``loopskip``.
 
 When both slots of a block move the use-alternate counter, slot 0 moves it first. A table that
 made no read for a prediction (TAGE disabled, or the sweep running) has no provider and no free
