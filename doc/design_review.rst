@@ -397,8 +397,9 @@ RTL already handled is marked so, and its fix is the specification's wording.
 Review of the allocation change
 -------------------------------
 
-The direction predictor now allocates in every free table above the provider and gives table 0 a
-history of 4 bits. Before the RTL was changed, a reviewer who had no part in the change worked cases
+The direction predictor now allocates in every free table above the provider, and the change gave
+table 0 a history of 4 bits. The large build's table 0 has since gone back to 8 bits, the shortest
+that its requirement allows, and the small build's keeps 4. Before the RTL was changed, a reviewer who had no part in the change worked cases
 through the changed specification and the reference model: the fold update and the checkpoint of
 the shorter history, the restore on every redirect kind, and the update path (both slots of one
 block allocating in one row, the useful check at the read, a full queue in one table, the periodic

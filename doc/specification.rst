@@ -58,7 +58,7 @@ configuration and the bus types.
      - 4, 4, 8 cycles
    * - TAGE tagged tables, history lengths
      - 6 tables of 1024 rows: 8, 19, 46, 111, 266, 640
-     - 4 tables of 512 rows: 8, 20, 51, 128
+     - 4 tables of 512 rows: 4, 20, 51, 128
    * - global history buffer
      - 1024 bits
      - 256 bits
@@ -242,10 +242,15 @@ skip of the first free table also ends the thrash of two branches in one slot, b
 ``threebr`` and ``sort`` in the small build. Allocating in exactly two tables thrashes ``bankloop``
 in the large build. The branch offset in the tag, path bits of taken CFIs in the index, a longer
 table 1 (which the indirect predictor shares) and a stronger counter on allocation gained nothing
-on the programs that miss the gshare ratio, or lost on others. A table 0 of 4 bits learns a branch
-that follows the last few branches from fewer patterns. It lowers the model's MPKI on ``sort``,
-``recurse``, ``threebr``, ``treewalk`` and ``databranch``, and raises it on ``bytecode``,
-``dispatch``, ``deeprec``, ``looplong`` and ``loopskip``.
+on the programs that miss the gshare ratio, or lost on others.
+
+Table 0 keeps 8 bits of history in the large build, the shortest length that the requirements
+allow there, and 4 bits in the small build, whose requirement caps only the longest history. A
+table 0 of 4 bits learns a branch that follows the last few branches from fewer patterns. It lowers
+the model's MPKI on ``sort``, ``recurse``, ``threebr``, ``treewalk`` and ``databranch``, and raises
+it on ``bytecode``, ``dispatch``, ``deeprec``, ``looplong`` and ``loopskip``. With 8 bits in the
+small build, ``sort_small`` rose from 0.683 to 0.702 times the gshare's MPKI, over the limit of
+0.7, so the small build keeps 4.
 
 When both slots of a block move the use-alternate counter, slot 0 moves it first. A table that
 made no read for a prediction (TAGE disabled, or the sweep running) has no provider and no free

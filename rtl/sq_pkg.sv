@@ -113,7 +113,7 @@ package sq_pkg;
       BimRows: 512,
       TageTables: 4,
       TageRows: 512,
-      TageHist: {16'd0, 16'd0, 16'd128, 16'd51, 16'd20, 16'd8},
+      TageHist: {16'd0, 16'd0, 16'd128, 16'd51, 16'd20, 16'd4},
       IndHistTable: {4'd3, 4'd2, 4'd1},
       IndirectEntries: 128,
       RasEntries: 16,

@@ -84,7 +84,7 @@ package sq_ref_pkg;
       sizes.tables = 4;
       sizes.rows = 512;
       sizes.index_bits = 9;
-      sizes.history = '{8, 20, 51, 128, 0, 0};
+      sizes.history = '{4, 20, 51, 128, 0, 0};
       sizes.ghist_bits = 256;
       sizes.ind_entries = 128;
       sizes.ind_index_bits = 7;

@@ -32,7 +32,7 @@ cycle (four in the small build) to the back end.
 ## Features
 
 - Micro-BTB of 32 entries predicting one block per cycle with no bubble, backed by a 4K-entry,
-  4-way main BTB, a bimodal base and a six-table TAGE (histories of 8 to 640 bits, four tables up to
+  4-way main BTB, a bimodal base and a six-table TAGE (histories of 8 to 640 bits, four tables of 4 to
   128 bits in the small build), all in single-port SRAM banked by four and built on one banked
   array unit, with commit-order update queues ordered by age that issue to every bank that
   prediction does not read.
