@@ -191,7 +191,13 @@ Weaknesses
 - A back-end redirect to a 32-bit branch or jump whose first half is the last halfword of a packet
   never gets a micro-op cache line, because a stub leaves out control-flow instructions, so it
   always takes the instruction-cache path. ``penalty_small`` reaches 7 cycles there and
-  ``backpressure_small`` 7, within the limit of 8.
+  ``backpressure_small`` 7, within the limit of 8. The same holds for a ``lui`` or ``auipc`` there
+  that fuses with the next instruction (``uop_stubpair`` rows).
+- A stub that gets no line, because its edge instruction is a control transfer, a fused pair or an
+  exception, also drops the next block's fill. In a loop whose taken branch goes to such an edge
+  instruction, neither the stub's block nor the next one is ever installed, and both take the
+  instruction-cache path on every pass. Refusing the stub in F2 from the opcode of its first half
+  would let the next block be installed.
 - Targets that needed a TLB request or a refill, or found the FTQ full, have no penalty limit and
   are reported separately (up to 65 cycles on ``uop_falsehit``).
 - The enable rows (``ras_off``, ``ind_off``) require that at least 70 % of the returns or indirect

@@ -1157,7 +1157,8 @@ allocation of the block finds at least as many entries free, so only that cycle 
 A target at a 32-bit branch or jump whose first half is the last halfword of its packet is
 classed by its own block like any straddling target. The micro-op cache never holds that block,
 because a stub line leaves out control-flow instructions (see "Stub lines"), so such a target is
-always in the instruction-cache class or has no limit. The testbench prints these targets on a
+always in the instruction-cache class or has no limit. The same holds for a target at the first
+instruction of a fused pair there. The testbench prints these targets on a
 line of their own (``straddling target at a branch or jump, limited classes``), and
 ``penalty_small`` reaches 7 cycles there.
 
