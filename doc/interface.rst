@@ -485,7 +485,10 @@ Requests that meet
        its entry freed in the cycle the index is sampled
    * - predictor update and prediction read of the same SRAM bank
      - the prediction read goes first; the update waits for a free cycle of its bank, and after
-       eight cycles holds S0 for one cycle, in which no prediction read is made
+       eight cycles holds S0 for one cycle, in which no prediction read is made; S0 does not hold
+       in the cycle after a redirect, nor in the second cycle after a back-end redirect, and an
+       aged update on a bank that these cycles read waits for the next cycle without a read of its
+       bank, which comes at most two cycles later
    * - demand miss on a line whose prefetch is in flight
      - no second read; the miss waits on the prefetch and takes its data, or its access fault
    * - demand miss and prefetch wanting an MSHR in the same cycle

@@ -642,14 +642,27 @@ cycle: no block moves from S0 and no prediction read is made, so every aged entr
 and no prediction ever sees a partial read. A read-modify-write that is aged at its read is still aged at its write, so
 it holds S0 for both.
 
-A redirect target never waits for an update, because the redirect budgets have no cycle to spare.
-S0 does not hold in the cycle after a redirect, which is the cycle in which the target is in S0.
-An aged update whose bank the target reads then stays in the queue, and an aged update of another
-bank goes as usual. The redirect cycle itself makes no prediction read, so a held-back update
-finds S0 held in the next cycle and goes one cycle later than it would have. For example, an
-update that reaches its eighth cycle in the cycle after a back-end redirect, on the bank of the
-target, issues one cycle later, and the target enters S0 and F0 in cycle 1 as the budget
-requires.
+A redirect target never waits for an update, and neither does the block after the target of a
+back-end redirect, because the redirect budgets have no cycle to spare. S0 does not hold in the
+cycle after a redirect, in which the target is in S0, nor in the second cycle after a back-end
+redirect, in which the block after the target is allocated and read. A target that straddles two
+packets needs that second block in cycle 2, because the target's micro-op comes with it (see
+"Fetch pipeline"). Only back-end redirects have the second cycle, because only their penalty has a
+limit. Pre-decode redirects and overrides are far more frequent, and a second cycle after each of
+them would keep aged updates off their banks more often. An update that lands later counts
+against the design in the MPKI limits (see "Targets and how they are measured").
+
+In these cycles an aged update whose bank the prediction reads stays in the queue, and an aged
+update of another bank goes as usual. The redirect cycle itself makes no prediction read, so a
+prediction read meets an aged update only in the two cycles after a cycle without one, and an
+aged update is passed over at most twice in a row before S0 holds for it. For example, an update
+that reaches its eighth cycle in the cycle after a back-end redirect, on the bank that the target
+and the block after it both read, issues in cycle 3, and the two blocks are allocated in cycles 1
+and 2 as the budget requires. A stream of redirects therefore delays an update but never stops
+it. With wait limit ``W`` and ``D`` queue slots, a read-modify-write retires within ``W + 6D - 1``
+cycles of its push and a plain write within ``W + 2D - 1``, which is 31 and 15 cycles for a queue
+of four. ``make formal`` proves the bound for a queue of three and checks it in simulation for a
+queue of four.
 
 An update that meets a full queue is dropped and counted in UPDATE_DROP in the next cycle, once
 however many arrays drop it. A queue is full when every entry stays, so an update that arrives
@@ -1011,8 +1024,10 @@ cycle 1, F1 in cycle 2, F2 in 3, F3 in 4, F4 in 5, and the micro-op is on the po
 A pre-decode redirect costs one cycle more than its stage suggests, because it is registered.
 
 The target of a back-end redirect is the first block that F0 takes from the FTQ after the redirect.
-A hold of S0 only delays it. When an override fetches the target again, the block that comes back
-is no longer a target, so it cannot make a partial hit of the micro-op cache.
+A hold of S0 only delays it. An aged update never holds S0 in the two cycles after a back-end
+redirect (see "Predictor arrays and updates"), so the target is allocated in cycle 1 and the block
+after it in cycle 2 unless the FTQ is full. When an override fetches the target again, the block
+that comes back is no longer a target, so it cannot make a partial hit of the micro-op cache.
 
 The redirect of a micro-op cache hit's check goes to the arbiter in the cycle in which S2 reports
 the block. When S2 overrides the block in that cycle, the override wins and the check's redirect is
