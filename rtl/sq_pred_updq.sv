@@ -2,11 +2,11 @@
 // An entry stays in the slot that it was pushed into until it retires, and an age matrix orders
 // the slots. Every bank that the prediction does not read takes its oldest ready entry, so updates
 // to different banks retire in parallel. An entry that has waited UpdMaxWait cycles raises aged_o,
-// and the owner holds S0 so that the entry finds its bank free, except in the cycle after a
-// redirect, where the aged entry yields its bank to the prediction and waits one more cycle. With
-// Rmw set an entry reads its row, takes the modified row from the array in the next cycle and
-// writes it later. After reset the queue walks every row once for the clearing sweep of the array,
-// and drops the updates that arrive meanwhile.
+// and the owner holds S0 so that the entry finds its bank free, except in one or two cycles after a
+// redirect, where the aged entry may yield its bank to the prediction and wait for the next cycle
+// without a read. With Rmw set an entry reads its row, takes the modified row from the array in
+// the next cycle and writes it later. After reset the queue walks every row once for the clearing
+// sweep of the array, and drops the updates that arrive meanwhile.
 module sq_pred_updq
   import sq_pkg::*;
 #(
@@ -28,7 +28,7 @@ module sq_pred_updq
     input  logic [DataBits-1:0] push_data_i,
     output logic                push_drop_o,
 
-    // Prediction read of this cycle, made while aged_o is set only right after a cycle without one
+    // Prediction read, made while aged_o is set only when one of the two cycles before had none
     input  logic                pred_valid_i,
     input  logic [BankBits-1:0] pred_bank_i,
     output logic                aged_o,
@@ -273,14 +273,17 @@ module sq_pred_updq
 
   // Assertions, each of one expression so that the proof reads them too
   logic pred_q;
+  logic pred_prev_q;
   logic [Banks-1:0] read_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pred_q <= 1'b0;
+      pred_prev_q <= 1'b0;
       read_q <= '0;
     end else begin
       pred_q <= pred_valid_i;
+      pred_prev_q <= pred_q;
       read_q <= issue_valid_o & ~issue_write_o;
     end
   end
@@ -365,11 +368,12 @@ module sq_pred_updq
   assert property (@(posedge clk_i) disable iff (!rst_ni) !pick_order_bad)
   else $error("update issued ahead of an older update of the same row");
 
-  // The owner holds S0 while an entry is aged, except in the cycle after a redirect, which follows
-  // a cycle without a prediction read. So an aged entry yields its bank at most once in a row.
+  // The owner holds S0 while an entry is aged, except in the two cycles after a redirect, which
+  // makes no prediction read. So an aged entry yields its bank at most twice in a row.
   a_pred_meets_aged_after_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(pred_valid_i && aged_o && pred_q))
-  else $error("prediction read made while an update is aged, after a cycle with a read");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(pred_valid_i && aged_o && pred_q && pred_prev_q))
+  else $error("prediction read made while an update is aged, after two cycles with a read");
 
   a_pred_bank_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

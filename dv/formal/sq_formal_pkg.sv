@@ -14,13 +14,12 @@ package sq_formal_pkg;
   localparam int unsigned UpdqRowBits = 2;
   localparam int unsigned UpdqDataBits = 2;
 
-  // Wait bound of an accepted update. An aged update holds S0, except right after a cycle without
-  // a prediction read, so from then on prediction takes at most every other cycle. Every update
-  // ahead of it on its bank needs one access, or a read and a write two cycles apart. A plain write
-  // keeps the bound it had when aged updates always held S0, and a read-modify-write needs one
-  // more cycle per queue slot.
+  // Wait bound of an accepted update. An aged update holds S0, except in the two cycles after a
+  // cycle without a prediction read, so from then on prediction takes at most two cycles in three.
+  // Every update ahead of it on its bank needs one access, or a read and a write two cycles apart.
+  // The bound is the smallest that the wait proof passes with at one, two and three queue slots.
   function automatic int unsigned updq_wait_bound(bit rmw, int unsigned depth);
-    return UpdqCfg.UpdMaxWait + (rmw ? 4 : 1) * depth;
+    return UpdqCfg.UpdMaxWait + (rmw ? 6 : 2) * depth - 1;
   endfunction
 
   // Four MSHRs, 16-byte lines in two beats, four sets of four ways

@@ -84,16 +84,22 @@ module sq_formal_updq_env
   end
 `endif
 
-  // The owner makes a prediction read while an update is aged only in the cycle after a redirect,
-  // and a redirect cycle makes no read
+  // The owner makes a prediction read while an update is aged only in the cycle after a redirect
+  // and in the second cycle after a back-end redirect, and a redirect cycle makes no read
   logic pred_q;
+  logic pred_prev_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) pred_q <= 1'b0;
-    else pred_q <= pred_valid_i;
+    if (!rst_ni) begin
+      pred_q <= 1'b0;
+      pred_prev_q <= 1'b0;
+    end else begin
+      pred_q <= pred_valid_i;
+      pred_prev_q <= pred_q;
+    end
   end
 
   m_read_when_aged_after_idle :
-  assume property (@(posedge clk_i) !rst_ni || !(pred_valid_i && aged_o && pred_q));
+  assume property (@(posedge clk_i) !rst_ni || !(pred_valid_i && aged_o && pred_q && pred_prev_q));
 
 endmodule

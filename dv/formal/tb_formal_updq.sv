@@ -19,9 +19,13 @@ module tb_formal_updq;
   logic watch_second;
   logic aged;
   logic redirect;
+  logic be_redirect;
   logic after_redirect;
+  logic after_be_redirect;
+  logic second_after_be;
   int unsigned aged_cycles;
   int unsigned yield_cycles;
+  int unsigned second_yield_cycles;
   int unsigned pushes;
 
   sq_formal_updq #(
@@ -58,9 +62,13 @@ module tb_formal_updq;
     watch_first = 1'b0;
     watch_second = 1'b0;
     redirect = 1'b0;
+    be_redirect = 1'b0;
     after_redirect = 1'b0;
+    after_be_redirect = 1'b0;
+    second_after_be = 1'b0;
     aged_cycles = 0;
     yield_cycles = 0;
+    second_yield_cycles = 0;
     pushes = 0;
     rst_n = 1'b0;
     for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
@@ -71,21 +79,28 @@ module tb_formal_updq;
       push_row = UpdqRowBits'($urandom_range(cycle % 1000 < 500 ? 0 : Rows - 1));
       watch_first = $urandom_range(9) == 0;
       watch_second = $urandom_range(3) == 0;
-      // A redirect cycle makes no read, and the cycle after it reads even when an update is aged
+      // A redirect cycle makes no read. The cycle after it reads even when an update is aged, and
+      // so does the second cycle after a back-end redirect.
+      second_after_be = after_be_redirect;
       after_redirect = redirect;
+      after_be_redirect = be_redirect;
       redirect = rst_n && $urandom_range(99) < 10;
+      be_redirect = redirect && $urandom_range(1) == 0;
       #1;
-      pred_valid = rst_n && !redirect && (after_redirect || !aged) && $urandom_range(99) < 80;
+      pred_valid = rst_n && !redirect && (after_redirect || second_after_be || !aged) &&
+          $urandom_range(99) < 80;
       // Reads stay on bank 0 in the first half of each run, so that updates there age
-      pred_bank  = (cycle % 200 < 100) ? 1'b0 : 1'($urandom);
+      pred_bank = (cycle % 200 < 100) ? 1'b0 : 1'($urandom);
       if (aged) aged_cycles++;
       if (aged && pred_valid) yield_cycles++;
+      if (aged && pred_valid && second_after_be && !after_redirect) second_yield_cycles++;
       if (push_valid) pushes++;
     end
-    $display("FORMAL-TB updq Rmw=%0d pushes %0d, aged cycles %0d, reads while aged %0d", Rmw,
-             pushes, aged_cycles, yield_cycles);
-    if (aged_cycles == 0 || yield_cycles == 0 || pushes == 0) begin
-      $fatal(1, "FORMAL-TB updq: stimulus never aged an update or never read while one was aged");
+    $display(
+        "FORMAL-TB updq Rmw=%0d pushes %0d, aged cycles %0d, reads while aged %0d (%0d second)",
+        Rmw, pushes, aged_cycles, yield_cycles, second_yield_cycles);
+    if (aged_cycles == 0 || second_yield_cycles == 0 || pushes == 0) begin
+      $fatal(1, "FORMAL-TB updq: no aged update met a read two cycles after a back-end redirect");
     end
     $display("FORMAL-TB updq PASS");
     $finish;
