@@ -2,10 +2,11 @@
 // S0 holds the PC, searches the micro-BTB, takes a return's target from the return stack, adds the
 // block to the speculative history and return stack, allocates it in the FTQ and reads the BTB,
 // bimodal, TAGE and indirect arrays. S0 holds for a cycle in which any array has an aged update,
-// so that every such update finds its bank free, but never in the cycle after a redirect. S1 turns
-// the array data into the final prediction and compares it with S0's, and S2 writes it to the FTQ
-// and overrides S0 when the two differ, rebuilding the history and return stack from the block's
-// checkpoint. Every redirect source is ranked here.
+// so that every such update finds its bank free, but never in the cycle after a redirect or in the
+// second cycle after a back-end redirect. S1 turns the array data into the final prediction and
+// compares it with S0's, and S2 writes it to the FTQ and overrides S0 when the two differ,
+// rebuilding the history and return stack from the block's checkpoint. Every redirect source is
+// ranked here.
 module sq_bpu
   import sq_pkg::*;
 #(
@@ -165,23 +166,34 @@ module sq_bpu
 
   assign s0_pc = s0_pc_q;
 
-  // Aged updates, all from queue flops. A redirect target never waits for one: an update aged in
-  // the cycle after a redirect yields its bank and goes in the next cycle, because the redirect
-  // cycle itself made no prediction read.
+  // Aged updates, all from queue flops. Neither a redirect target nor the block after a back-end
+  // redirect's target waits for one, because a straddling target's micro-op comes with that block.
+  // Both follow the redirect cycle, which made no prediction read, so an aged update yields its
+  // bank at most twice in a row.
   logic btb_aged;
   logic bim_aged;
   logic tage_aged;
   logic sc_aged;
   logic ind_aged;
   logic redirect_q;
+  logic be_redirect_q;
+  logic be_next_block_q;
   logic update_hold;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) redirect_q <= 1'b0;
-    else redirect_q <= redirect_o.valid;
+    if (!rst_ni) begin
+      redirect_q <= 1'b0;
+      be_redirect_q <= 1'b0;
+      be_next_block_q <= 1'b0;
+    end else begin
+      redirect_q <= redirect_o.valid;
+      be_redirect_q <= be_redirect_valid_i;
+      be_next_block_q <= be_redirect_q;
+    end
   end
 
-  assign update_hold = (btb_aged || bim_aged || tage_aged || sc_aged || ind_aged) && !redirect_q;
+  assign update_hold = (btb_aged || bim_aged || tage_aged || sc_aged || ind_aged) &&
+      !redirect_q && !be_next_block_q;
 
   assign alloc_valid_o = s0_valid_q && !redirect_o.valid && !update_hold;
   assign alloc_pc_o = s0_pc;
@@ -1001,6 +1013,10 @@ module sq_bpu
   a_target_not_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) redirect_o.valid |=> !update_hold)
   else $error("sq_bpu: a redirect target held for an aged update");
+
+  a_next_block_not_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) be_redirect_valid_i |-> ##2 !update_hold)
+  else $error("sq_bpu: the block after a back-end redirect target held for an aged update");
 
   // The history bits take every predicted conditional slot, so no slot may lie behind the end
   for (genvar s = 0; s < 2; s++) begin : g_slot_check

@@ -262,7 +262,11 @@ module tb;
   int unsigned n_restore_fires;
   int unsigned n_ras_returns;
   int unsigned n_aged_after_redirect;
+  int unsigned n_aged_next_block;
   logic redirect_prev;
+  logic be_redirect_prev;
+  logic be_next_block;
+  logic aged_hold;
   int unsigned n_ind_targets;
   int unsigned n_tage_flips;
   int unsigned n_hist_checks;
@@ -313,6 +317,8 @@ module tb;
       restore_due = 1'b0;
       restore_due_s2 = 1'b0;
       redirect_prev = 1'b0;
+      be_redirect_prev = 1'b0;
+      be_next_block = 1'b0;
       foreach (blocks[i]) blocks[i].fired = 1'b0;
     end else begin
       cycle++;
@@ -340,11 +346,16 @@ module tb;
       end
 
       // S0 offers a block in every cycle without a redirect or an aged update, from the second
-      // cycle after reset. An aged update never holds the cycle after a redirect.
-      check(alloc_valid == (cycle > 1 && !redirect.valid && !(any_aged() && !redirect_prev)),
+      // cycle after reset. An aged update never holds the cycle after a redirect, nor the second
+      // cycle after a back-end redirect, in which the block after the target is in S0.
+      aged_hold = any_aged() && !redirect_prev && !be_next_block;
+      check(alloc_valid == (cycle > 1 && !redirect.valid && !aged_hold),
             "S0 valid differs from no redirect and no aged update");
       if (redirect_prev && any_aged() && !redirect.valid) n_aged_after_redirect++;
+      if (be_next_block && !redirect_prev && any_aged() && !redirect.valid) n_aged_next_block++;
       redirect_prev = redirect.valid;
+      be_next_block = be_redirect_prev;
+      be_redirect_prev = redirect.valid && redirect.src == SqSrcBackend;
       if (alloc_valid) begin
         check(alloc_pc == expect_pc, $sformatf("S0 PC %h, expected %h", alloc_pc, expect_pc));
         check(!alloc_pred.taken ? alloc_next_pc == fall_through(alloc_pc, alloc_pred.end_offset
@@ -706,6 +717,7 @@ module tb;
     int unsigned start_cycle;
     int unsigned start_fires;
     int unsigned start_overrides;
+    int unsigned start_next_block;
     int unsigned fire_a;
     sq_ftq_idx_t idx_a;
     bit found;
@@ -950,13 +962,34 @@ module tb;
     repeat (3) tick();
     ind_aged_knob = 1'b0;
 
-    // A redirect target is not held by an aged update, and the cycle after it is
+    // Neither a back-end redirect's target nor the block after it is held by an aged update, and
+    // the block after that is
     start_fires = n_aged_after_redirect;
+    start_next_block = n_aged_next_block;
     tage_aged_knob = 1'b1;
     restart_at(PcA);
-    repeat (3) tick();
+    repeat (4) tick();
     tage_aged_knob = 1'b0;
     check(n_aged_after_redirect == start_fires + 1, "an aged update held a redirect target");
+    check(n_aged_next_block == start_next_block + 1,
+          "an aged update held the block after a back-end redirect target");
+
+    // A pre-decode redirect's target is not held, and the block after it is
+    start_fires = n_aged_after_redirect;
+    start_next_block = n_aged_next_block;
+    tick();
+    bim_aged_knob = 1'b1;
+    pd_redirect = '{
+        valid: 1'b1,
+        ftq_idx: last_fired_idx,
+        taken: 1'b1,
+        end_offset: sq_hw_t'(Halfwords - 1),
+        target: PcB
+    };
+    repeat (3) tick();
+    bim_aged_knob = 1'b0;
+    check(n_aged_after_redirect == start_fires + 1, "an aged update held a pre-decode target");
+    check(n_aged_next_block == start_next_block, "the block after a pre-decode target passed");
 
     // Busy arrays, enables
     btb_busy_knob = 1'b1;
@@ -1052,8 +1085,10 @@ module tb;
           "too few restores from the FTQ");
     check(n_ras_returns > 50 && n_ind_targets > 20 && n_tage_flips > 200,
           "too few returns, indirect targets or TAGE directions");
-    $display("tb: %0d redirect targets met an aged update", n_aged_after_redirect);
+    $display("tb: %0d redirect targets and %0d blocks after a back-end target met an aged update",
+             n_aged_after_redirect, n_aged_next_block);
     check(n_aged_after_redirect > 1, "no redirect target met an aged update");
+    check(n_aged_next_block > 1, "no block after a back-end target met an aged update");
 
     // Corrector events. Both slots of A's packet were inverted: slot 0's TAGE direction was wrong
     // and slot 1's right. The slot whose loop prediction was used is left out (2: none used).
