@@ -21,10 +21,15 @@ report_tns -digits 1
 # Hold before the clock tree, for information
 report_worst_slack -min -digits 1
 
-# Slew, load and fan-out limits
-puts "== check_types"
-report_check_types -max_slew -max_capacitance -max_fanout -violators -digits 1
-puts "== end check_types"
+# Slew, load and fan-out limits, each check's violators with the timer's own count after them
+foreach check {max_slew max_capacitance max_fanout} {
+  puts "== $check"
+  report_check_types -$check -violators -digits 1
+  puts "== end $check"
+}
+puts "violations max_slew [sta::max_slew_violation_count]"
+puts "violations max_capacitance [sta::max_capacitance_violation_count]"
+puts "violations max_fanout [sta::max_fanout_violation_count]"
 
 # Worst endpoints
 report_checks -path_delay max -group_path_count $::env(STA_PATHS) -endpoint_path_count 1 \

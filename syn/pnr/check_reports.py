@@ -8,6 +8,7 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+LIMITS = {"max_slew": "max-slew", "max_capacitance": "max-capacitance", "max_fanout": "max-fanout"}
 AREA_GROUPS = {"macros": "macro", "cells": "standard-cell", "physical": "tap and filler"}
 
 
@@ -26,6 +27,7 @@ def parse_final_checks(text):
     nets = None
     unrouted_names = []
     areas = {}
+    limits = {}
     for line in text.splitlines():
         words = line.split()
         if not words:
@@ -38,6 +40,17 @@ def parse_final_checks(text):
                 slacks[(corner, check)] = (float(value), " ".join(words[4:]))
             except ValueError:
                 raise ReportError(f"unparsed slack line: {line}")
+        elif words[0] == "limits" and len(words) in (4, 5) and words[2] in LIMITS:
+            corner, check = words[1], words[2]
+            if (corner, check) in limits:
+                raise ReportError(f"second {LIMITS[check]} count for {corner}: {line}")
+            try:
+                limits[(corner, check)] = (int(words[3]), " ".join(words[4:]))
+            except ValueError:
+                raise ReportError(f"unparsed limit line: {line}")
+            # A corner's count names its worst pin when it is not zero
+            if corner != "all" and (limits[(corner, check)][0] > 0) != (len(words) == 5):
+                raise ReportError(f"unparsed limit line: {line}")
         elif words[0] == "nets" and len(words) == 4 and words[2] == "unrouted":
             nets = (int(words[1]), int(words[3]))
         elif words[0] == "unrouted" and len(words) == 2:
@@ -53,6 +66,16 @@ def parse_final_checks(text):
         for check in CHECKS:
             if (corner, check) not in slacks:
                 raise ReportError(f"no {check} slack for corner {corner}")
+    for check, name in LIMITS.items():
+        for corner in CORNERS + ("all",):
+            if (corner, check) not in limits:
+                raise ReportError(f"no {name} count for {corner} in the final checks")
+        per_corner = [limits[(corner, check)][0] for corner in CORNERS]
+        overall = limits[("all", check)][0]
+        # Every pin over a limit at some corner is over it in the timer's count of all corners
+        if not max(per_corner) <= overall <= sum(per_corner):
+            raise ReportError(f"{name} counts per corner {per_corner} do not match the timer's "
+                              f"count of {overall} over all corners")
     if nets is None:
         raise ReportError("no routed-net count in the final checks")
     if nets[0] == 0:
@@ -62,7 +85,7 @@ def parse_final_checks(text):
             raise ReportError(f"no {AREA_GROUPS[group]} area in the final checks")
     if areas["cells"][0] == 0:
         raise ReportError("the final checks found no standard cells")
-    return slacks, nets, unrouted_names, areas
+    return slacks, limits, nets, unrouted_names, areas
 
 
 def synthesis_macros(text):
@@ -115,7 +138,7 @@ def main():
     failures = []
 
     try:
-        slacks, nets, unrouted_names, areas = parse_final_checks(
+        slacks, limits, nets, unrouted_names, areas = parse_final_checks(
             read(reports / "6_final_checks.rpt"))
         drc_markers = count_drc(read(reports / "5_route_drc.rpt"))
         drc_logged = route_log_violations(read(logs / "5_2_route.log"))
@@ -141,6 +164,14 @@ def main():
             print(f"{args.design}: worst {check} slack at {corner} {value:.1f} ps ({endpoint})")
             if value < 0:
                 failures.append(f"negative {check} slack at {corner}")
+    for corner in CORNERS:
+        counts = []
+        for check, name in LIMITS.items():
+            count, pin = limits[(corner, check)]
+            counts.append(f"{count} {name}" + (f" (worst {pin})" if count else ""))
+            if count:
+                failures.append(f"{count} {name} violations at {corner}")
+        print(f"{args.design}: violations at {corner}: " + ", ".join(counts))
     print(f"{args.design}: {nets[0]} signal nets, {nets[1]} without wires")
     if nets[1] or unrouted_names:
         failures.append(f"{nets[1]} nets not routed")
@@ -151,8 +182,8 @@ def main():
     if failures:
         print(f"FAIL {args.design}: " + ", ".join(failures))
         return 1
-    print(f"PASS {args.design}: routed, no router DRC violation, no negative slack at "
-          + " or ".join(CORNERS))
+    print(f"PASS {args.design}: routed, no router DRC violation, no negative slack and no "
+          f"slew, capacitance or fan-out violation at " + " or ".join(CORNERS))
     return 0
 
 

@@ -1,4 +1,4 @@
-# Slack per corner, routed nets and area, read by check_reports.py
+# Slack and limit violations per corner, routed nets and area, read by check_reports.py
 set checks_file [file join $::env(REPORTS_DIR) 6_final_checks.rpt]
 set checks [open $checks_file w]
 
@@ -16,6 +16,45 @@ foreach corner $::env(CORNERS) {
     }
   }
 }
+
+# Slew, load and fan-out limits per corner. Each corner's violators go to a report of their own,
+# below a marker line per check, and their count is taken from it. The timer's own count over all
+# corners goes beside them, so that the checker can tell a report it cannot read from a clean one.
+set limit_checks {max_slew max_capacitance max_fanout}
+foreach corner $::env(CORNERS) {
+  set limits_file [file join $::env(REPORTS_DIR) 6_final_limits_$corner.rpt]
+  close [open $limits_file w]
+  foreach check $limit_checks {
+    set marker [open $limits_file a]
+    puts $marker "== $check"
+    close $marker
+    report_check_types -scenes $corner -$check -violators >> $limits_file
+  }
+
+  set limits [open $limits_file r]
+  set check ""
+  foreach check_name $limit_checks {
+    set violations($check_name) 0
+    set worst($check_name) ""
+  }
+  while { [gets $limits line] >= 0 } {
+    if { [regexp {^== (\S+)$} $line -> name] } {
+      set check $name
+    } elseif { $check ne "" && [regexp {^(\S+)\s.*\(VIOLATED\)$} $line -> pin] } {
+      incr violations($check)
+      if { $worst($check) eq "" } {
+        set worst($check) $pin
+      }
+    }
+  }
+  close $limits
+  foreach check $limit_checks {
+    puts $checks [string trimright "limits $corner $check $violations($check) $worst($check)"]
+  }
+}
+puts $checks "limits all max_slew [sta::max_slew_violation_count]"
+puts $checks "limits all max_capacitance [sta::max_capacitance_violation_count]"
+puts $checks "limits all max_fanout [sta::max_fanout_violation_count]"
 
 # Signal nets without wires
 set block [ord::get_db_block]
