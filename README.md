@@ -347,14 +347,18 @@ registers and every counter read a known reset value.
 `make pnr` synthesizes each build, places and routes it whole with the stock OpenROAD flow scripts
 on ASAP7 at 2.5 ns at the WC and BC corners, checks the flow's reports and proves the routed netlist
 equal to the RTL. Both builds are past 40,000 cells, but each finished whole, so neither was cut
-down or split. The settings are in `syn/pnr/`. The layout constraints source `syn/sq_ifu.sdc`, time
-the reset's recovery and removal, and count port delays from the clock's arrival at one of our own
-flops at each corner, a flop whose arrival lies near the middle of the flops' arrivals, because our
-neighbours launch and sample the port signals in flops on the same tree. `syn/pnr/check_reports.py`
-fails on a missing or unparsed report, an unrouted net, a router DRC marker or a negative slack at
-either corner. It also prints the design area and utilization, the macro count and footprint and
-the standard-cell area of the layout, and fails when one of these is missing or when the layout
-holds another number of macros than synthesis gave. The team's tools, their versions and the tool
+down or split. The settings are in `syn/pnr/`. The layout constraints source `syn/sq_ifu.sdc`, which
+gives every data input a driving buffer, every output a load and the clock an uncertainty for setup
+and for hold. They time the reset's recovery and removal, and count port delays from the clock's
+arrival at one of our own flops at each corner, a flop whose arrival lies near the middle of the
+flops' arrivals, because our neighbours launch and sample the port signals in flops on the same
+tree. `syn/pnr/check_reports.py` fails on a missing or unparsed report, an unrouted net, a router
+DRC marker, a negative slack, or a pin over the max-slew, max-capacitance or max-fanout limit at
+either corner in the final report, and prints the count of each violation per corner. It also
+prints the design area and utilization, the macro count and footprint and the standard-cell area
+of the layout, and fails when one of these is missing or when the layout holds another number of
+macros than synthesis gave. The static timing of `make synth` prints the same three counts for the
+synthesized netlist without failing on them, because layout repairs them. The team's tools, their versions and the tool
 behind each step are described in `tools/README.rst`.
 
 ## Layout
