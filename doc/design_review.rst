@@ -357,9 +357,10 @@ RTL already handled is marked so, and its fix is the specification's wording.
      - An aged update holds S0 in the cycle after a back-end redirect, so the target reaches F0 a
        cycle late and the micro-op cache penalty is 5 (limit 4).
      - medium
-     - S0 never holds in the cycle after a redirect. An aged update on the bank that the target
-       reads waits one more cycle, which the redirect cycle, with no prediction read, makes
-       possible.
+     - S0 never holds in the cycle after a redirect, nor in the second cycle after a back-end
+       redirect, where the block after the target reads. An aged update on a bank that these
+       reads use waits one or two more cycles, which the redirect cycle, with no prediction read,
+       makes possible.
      - ``uop_extend`` and its small row (bound 4, worst 4); update-queue and BPU unit tests;
        proof ``a_updq_wait_bound``
    * - R31

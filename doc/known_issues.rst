@@ -207,9 +207,14 @@ Weaknesses
   review R40), which took ``sq_tage`` synthesized alone at 2,500 ps from 11,562.4 to 10,371.9 µm².
   Its wait bound (``a_updq_wait_bound``) is proved with three entries, not four, because at four
   PDR did not decide it within the ten minutes that ``dv/formal/run.sh`` gives a proof. At three it
-  takes one to three minutes, and the queue's other proofs run at four entries. At four the bound is
+  takes under a minute, and the queue's other proofs run at four entries. At four the bound is
   checked only in simulation, by its concurrent form in the benches of ``make formal`` and by the
-  looser latency check of the queue's unit tests.
+  looser latency check of the queue's unit tests. Since S0 also passes an aged update in the second
+  cycle after a back-end redirect, the bound is W + 6D - 1 cycles for a read-modify-write queue and
+  W + 2D - 1 for a plain write. The formal bench of the queue also passes with the looser bound of
+  before, so only the proof at three entries pins it, and the queue's own unit bench
+  (``updq_rmw``, ``updq_plain``) still drives prediction reads by the one-cycle rule and never
+  reaches the second cycle.
 - The synthesis estimate of setup slack is +8 ps in the large build and +54 ps in the small one
   (``make synth``), against +158.1 and +131.3 ps in the static timing of the same netlists. The
   estimate's worst path runs from the F1 block register into the micro-op queue's count in the
