@@ -24,7 +24,7 @@ The figures are those of the README's tables, measured on this RTL by ``make tes
 Each of the targets below has had two rounds of work or more.
 
 - Delivery of at least 90 % of the decode width is met on every delivery row in both builds (lowest
-  ``loop_crc`` at 96.2 % and ``loop_full_small`` at 96.9 %) except ``uop_quiet`` in the large
+  ``loop_crc`` at 95.9 % and ``loop_full_small`` at 96.9 %) except ``uop_quiet`` in the large
   build, which delivers 89.6 % (97.7 % small). Its loop runs six blocks per pass, four packets of
   ten micro-ops and a closing pair of one and two (a taken ``beqz`` over an ``addi``, then ``addi``
   and ``bnez``), so at one block per cycle it delivers 43 micro-ops in six cycles. The delivery
@@ -44,10 +44,10 @@ Each of the targets below has had two rounds of work or more.
   S2 binding (74 mispredicts against 64 large, 63 against 54 small), because a restore took the
   confident entry of its trip-one branch out of sync again whenever the restored block had saved
   it out of sync and it had resynced since (design review R54). The restore of such entries brought
-  it to 0.969 and 1.018, and it is at 1.029 and 0.983 on this RTL.
+  it to 0.969 and 1.018, and it is at 1.015 and 0.983 on this RTL.
 
-  - ``dispatch_nolpsc`` missed the limit on the RTL before this one, with 20 mispredicts against
-    the model's 18, a limit of 18.9, and meets it on this RTL (0.032 against 0.034 MPKI). Both extra
+  - ``dispatch_nolpsc`` missed the limit on an earlier RTL, with 20 mispredicts against the
+    model's 18, a limit of 18.9, and meets it on this RTL (0.028 against 0.028 MPKI). Both extra
     mispredicts are of the loop branch at 0x800000ce (taken, taken, not taken) in the fifth pass of
     the closing loop nest, while TAGE still learns it. The loop's two blocks both read bank 3 of
     TAGE table 0 in every cycle, so an update of that bank issues only once it has aged and holds
@@ -57,16 +57,16 @@ Each of the targets below has had two rounds of work or more.
     queued, so the design read -2 where the model read +1. Through that lower count the next exit
     set the entry's useful bit, and at 508,431 the entry no longer gave way to the taken bimodal.
     No TAGE update was dropped (12,412 pushes). These are the bank-conflict delays that the model
-    leaves out and the 5 % bounds. With both predictors on, the branch mispredicts 6 times against
-    the model's 7, and ``dispatch`` and ``dispatch_small`` meet the limit (0.944 and 0.947).
+    leaves out and the 5 % bounds. With both predictors on, ``dispatch`` and ``dispatch_small``
+    meet the limit (1.000 and 0.971 of the model on this RTL).
 
 - The FTQ takes two commits per cycle but still reads metadata and sends updates for one block per
   cycle, so the second block of a double commit reaches the tables a cycle or more later than the
   model's fixed commit-to-table latency, a loss that the 5 % limit bounds. With the two-block
   commit port alone, before the micro-op cache's banks, ``threebr_nolpsc`` missed the model limit
   with double commits on half of the cycles (84 mispredicts against 79, a limit of 82.95) and met
-  it with every commit single or every commit double. On this RTL it meets it (1.282 against
-  1.366 MPKI). The FTQ's two updates per cycle come with the pair prediction.
+  it with every commit single or every commit double. On this RTL it meets it (1.216 against
+  1.216 MPKI). The FTQ's two updates per cycle come with the pair prediction.
 
 - No row of the list injects replays or traps with an MPKI knob. A probe with replays and traps
   injected (``PLUSARGS="+replay_rate=2 +trap_rate=1"``) on ``sort``, ``sort_small``, ``recurse``
@@ -77,9 +77,9 @@ Each of the targets below has had two rounds of work or more.
   not by block start.
 
 - At most 0.7 times the gshare of equal storage, scored at the same timing, is met on ``sort``
-  (0.665 and 0.680), ``recurse``, ``treewalk``, ``interp``, ``twosite``, ``bytecode`` and
-  ``dispatch`` in both builds, and missed on ``threebr`` (0.984 and 1.000) and ``bankloop`` (1.477
-  and 1.026). The reference model misses it there too (1.016 and 0.982 on ``threebr``, 1.474 and
+  (0.680 and 0.685), ``recurse``, ``treewalk``, ``interp``, ``twosite``, ``bytecode`` and
+  ``dispatch`` in both builds, and missed on ``threebr`` (1.031 and 0.966) and ``bankloop`` (1.474
+  and 1.027). The reference model misses it there too (1.016 and 0.982 on ``threebr``, 1.474 and
   1.027 on ``bankloop``), and no direction predictor that keeps its state per branch can meet it.
   In ``bankloop`` 32 branches are each taken for the first time in their loop's second pass, so
   such a predictor mispredicts at least 32 times against a limit of about 31 (27 small). In the
@@ -89,15 +89,21 @@ Each of the targets below has had two rounds of work or more.
   base, updated at once, still mispredicts 44 times against a limit of 40.6 in the small build
   (44.8 large). The alternatives studied in the reference model are listed in the specification's
   direction-predictor section.
-- Setup at the slow corner in the large build's layout (``make pnr``) is missed by 151.9 ps on this
-  RTL (WC, total -22.7 ns; BC +551.9 ps, hold +82.5 and +49.8 ps, 0 unrouted nets, 0 router DRC
-  markers). Its worst path runs from the back-end redirect's valid (``redirect_valid_i``) into S2's
-  mismatch flop, and its worst path between registers from S2's prediction register into a loop
-  predictor entry (-54.6 ps). The layout of the RTL before this one, without the two-block commit
-  port and the micro-op cache's banks, missed by 170.8 ps (1,116 failing endpoints, total
-  -72.3 ns), and the best figure is -47.3 ps (128 endpoints), from the RTL before the restore of
-  resynced loop entries. The small build passes (setup +187.2 and +609.6 ps, hold +53.1 and
-  +48.4 ps). In the layout of the RTL before this one, we grouped the failing
+- The small build's TAGE table 0 keeps 4 bits of history where the plan gives 8, because the
+  small build's requirement caps only the longest history (128 bits). With 8 bits, ``sort_small``
+  rose from 0.683 to 0.702 times the gshare (``make test`` on the RTL before this one), over the
+  limit of 0.7. The large build's table 0 has 8 bits, the shortest that its requirement allows,
+  which took ``sort`` from 0.662 to 0.674 times the gshare on the same RTL (0.680 on this one).
+- Setup at the slow corner in the large build's layout (``make pnr``) is missed by 182.5 ps on this
+  RTL (WC, 2,096 failing endpoints, total -146.0 ns; BC +500.6 ps, hold +73.1 and +54.5 ps, 0
+  unrouted nets, 0 router DRC markers, no slew, capacitance or fan-out violation). Its worst path
+  runs from the back-end redirect's valid (``redirect_valid_i``) into the address of an indirect
+  predictor SRAM macro. The constraints now give every data input a driving buffer, every output a
+  3 fF load and the clock 50 ps of setup and 20 ps of hold uncertainty. Under them the RTL before
+  this one missed by 165.3 ps, against 151.9 ps under the earlier constraints, and the best figure
+  is -47.3 ps (128 endpoints), under the earlier constraints and from the RTL before the restore of
+  resynced loop entries. The small build passes (setup +155.0 and +525.1 ps, hold +74.5 and
+  +48.0 ps). In the layout of an earlier RTL, under the earlier constraints, we grouped the failing
   endpoints of the routed large build by register or macro with the router's static timer and read
   the worst path into each group. Nearly every group's worst path starts at the back-end redirect's
   valid (``redirect_valid_i``), whose input delay is 800 ps: into the address pins of the indirect,
@@ -215,15 +221,19 @@ Weaknesses
   before, so only the proof at three entries pins it, and the queue's own unit bench
   (``updq_rmw``, ``updq_plain``) still drives prediction reads by the one-cycle rule and never
   reaches the second cycle.
-- The synthesis estimate of setup slack is +8 ps in the large build and +54 ps in the small one
-  (``make synth``), against +158.1 and +131.3 ps in the static timing of the same netlists. The
-  estimate's worst path runs from the F1 block register into the micro-op queue's count in the
-  large build, and from the FTQ's retire pointer into a loop entry in the small one. Neither is
-  among the failing paths of the large build's layout, which all start at input ports, so the
-  estimate does not rank the layout's paths.
+- The synthesis estimate of setup slack and the static timing of the synthesized netlists pass in
+  both builds (the README's results table, ``make synth``), where the large build's layout misses.
+  The estimate's worst path runs from the FTQ's retire pointer into a loop entry in the large
+  build, and from the back-end redirect's valid into S2's mismatch flop in the small one. Only the
+  second is of the kind that fails in the large build's layout, so the estimate does not rank the
+  layout's paths.
 - Timing before layout comes from the synthesis estimate and from the static timing of the
   synthesized netlist with an ideal clock and ideal wires (``make synth``). That netlist has pins
-  over the 320 ps slew limit on nets to SRAM macro pins and on the reset, which layout repairs.
+  over the 320 ps slew limit, mostly on nets to SRAM macro pins and on the reset, and over the
+  fan-out limit of 16 (14,092 slew, 1 capacitance and 4,207 fan-out violations in the large build,
+  9,144, 36 and 1,968 in the small one). ``make synth`` prints these counts and does not fail on
+  them. Layout repairs them, and its check fails on any that remain at either corner. None remain
+  in either build.
 - The gate-level test (``make gate``) runs the synthesized netlist, not the routed one, without
   timing, on one row per build. It leaves out the checkers bound into the design's units (history,
   return stack, quiet predictor, micro-op cache inclusion, update-queue counts and corner-case

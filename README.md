@@ -79,8 +79,10 @@ cycle, this RTL holds the parts that stand on their own: a commit port of up to 
 cycle, a second PC read lane and the micro-op cache's two banks per way. Pair prediction and the
 fetch of two blocks per cycle are not built yet. No data corruption or hang is known.
 `doc/known_issues.rst` lists what is still missed or open. The main items are setup at the slow
-corner in the large build's layout, missed by 151.9 ps on this RTL (best figure -47.3 ps) with its
-worst path from the back-end redirect's valid input into S2's mismatch flop, 0.7 times the gshare on
+corner in the large build's layout, missed by 182.5 ps on this RTL under constraints that now give
+the ports a drive and a load and the clock an uncertainty (best figure -47.3 ps, on an earlier RTL
+under the earlier constraints), with its worst path from the back-end redirect's valid input into
+an indirect-predictor SRAM address, 0.7 times the gshare on
 `threebr` and `bankloop` (which the reference model misses too), and delivery on `uop_quiet`.
 
 ## Measured results
@@ -90,26 +92,27 @@ Figures come from the `MEASURE` lines of `make test`, from `make synth`, `make p
 
 | figure | large | small | limit | measured by |
 |---|---|---|---|---|
-| flops outside SRAM macros | 32.9 Kbit (33,645 bits) | 19.6 Kbit (20,065 bits) | 48 / 24 Kbit | `make synth` |
+| flops outside SRAM macros | 32.9 Kbit (33,646 bits) | 19.6 Kbit (20,062 bits) | 48 / 24 Kbit | `make synth` |
 | flops that the loop predictor and corrector add | 2,983 bits | 1,804 bits | 3,072 / 2,048 bits | `make synth` |
 | SRAM macros from synthesis: count, area | 494, 59,762.2 µm² | 334, 29,147.4 µm² | none | `make synth` |
-| standard-cell area from synthesis | 36,741.5 µm² | 20,481.2 µm² | none | `make synth` |
-| setup slack at 2.5 ns, slow corner (synthesis estimate) | +43 ps | +14 ps | 0 | `make synth` |
-| setup slack at 2.5 ns, slow corner (static timing of the synthesized netlist, ideal clock and wires) | +138.7 ps | +92.2 ps | 0 | `make synth` |
-| layout, whole build: worst setup slack WC / BC | -151.9 / +551.9 ps | +187.2 / +609.6 ps | 0 | `make pnr` |
-| layout: worst hold slack WC / BC | +82.5 / +49.8 ps | +53.1 / +48.4 ps | 0 | `make pnr` |
+| standard-cell area from synthesis | 36,631.6 µm² | 20,531.6 µm² | none | `make synth` |
+| setup slack at 2.5 ns, slow corner (synthesis estimate) | +6 ps | +46 ps | 0 | `make synth` |
+| setup slack at 2.5 ns, slow corner (static timing of the synthesized netlist, ideal clock and wires) | +202.6 ps | +114.0 ps | 0 | `make synth` |
+| layout, whole build: worst setup slack WC / BC | -182.5 / +500.6 ps | +155.0 / +525.1 ps | 0 | `make pnr` |
+| layout: worst hold slack WC / BC | +73.1 / +54.5 ps | +74.5 / +48.0 ps | 0 | `make pnr` |
 | layout: unrouted nets, router DRC violations | 0, 0 | 0, 0 | 0 | `make pnr` |
-| layout: design area, cells after routing | 108,179 µm², 355,902 | 55,800 µm², 198,248 | none | `make pnr` |
-| layout: macro footprint, standard-cell area after repair and clock tree | 64,375.6 µm², 42,765.0 µm² | 31,490.8 µm², 23,792.5 µm² | none | `make pnr` |
+| layout: max-slew, max-capacitance, max-fanout violations at WC and BC | 0, 0, 0 | 0, 0, 0 | 0 | `make pnr` |
+| layout: design area, cells after routing | 110,872 µm², 391,321 | 57,465 µm², 216,053 | none | `make pnr` |
+| layout: macro footprint, standard-cell area after repair and clock tree | 64,375.6 µm², 45,488.1 µm² | 31,490.8 µm², 25,387.0 µm² | none | `make pnr` |
 | routed netlist equal to the RTL | proved | proved | proved | `make pnr` |
-| gate-level test from X, `uop_falsehit` rows | pass, 9,324 cycles | pass, 5,599 cycles | pass | `make gate` |
+| gate-level test from X, `uop_falsehit` rows | pass, 9,071 cycles | pass, 5,569 cycles | pass | `make gate` |
 | redirect penalty on a micro-op cache hit, `penalty` rows (min, median, max) | 4, 4, 4 | 4, 4, 4 | 4 | `make test` |
 | redirect penalty on an instruction-cache hit with an ITLB hit, `penalty` rows | 4, 4, 6 | 4, 4, 7 | 8 | `make test` |
-| top-level rows whose every back-end redirect meets both penalty limits | 89 of 89 | 74 of 74 | all | `make test` |
+| top-level rows whose every back-end redirect meets both penalty limits | 92 of 92 | 77 of 77 | all | `make test` |
 | delivery over 10,000 cycles: `loop_rvc`, `loop_full` | 100.0, 96.9 % | 100.0, 96.9 % | 90 % | `make test` |
-| delivery: `loop_saxpy`, `loop_crc`, `loop_matmul` (C, -O2) | 98.8, 96.2, 97.6 % | 97.5, 99.1, 97.1 % | 90 % | `make test` |
+| delivery: `loop_saxpy`, `loop_crc`, `loop_matmul` (C, -O2) | 98.8, 95.9, 97.4 % | 97.5, 99.3, 97.1 % | 90 % | `make test` |
 | delivery: `uop_quiet` (blocks of 7.17 micro-ops on average) | 89.6 % | 97.7 % | 90 % | `make test` |
-| demand misses per 1,000 instructions, `bigloop`, prefetch on / off | 108.3 / 243.0 | 81.4 / 264.4 | none | `make test` |
+| demand misses per 1,000 instructions, `bigloop`, prefetch on / off | 107.7 / 244.4 | 81.4 / 264.4 | none | `make test` |
 | bimodal update drops, `bankloop` rows | 0 of 42,009 | 0 of 49,506 | 0 | `make test` |
 
 The figures of `make synth`, `make pnr` and `make gate` all come from this RTL. The line for the
@@ -148,39 +151,39 @@ which then holds the buffers of timing repair and of the clock tree (the results
 
 | unit | large: standard-cell area, flops | small: standard-cell area, flops |
 |---|---|---|
-| `u_bpu` | 686.0 µm², 994 | 622.8 µm², 806 |
-| `u_bpu.u_bim` | 764.2 µm², 713 | 477.4 µm², 442 |
-| `u_bpu.u_btb` | 1,106.5 µm², 442 | 711.6 µm², 399 |
-| `u_bpu.u_hist` | 2,765.3 µm², 1,232 | 586.7 µm², 392 |
-| `u_bpu.u_ind` | 702.0 µm², 612 | 687.6 µm², 597 |
-| `u_bpu.u_loop` | 4,524.8 µm², 2,241 | 1,991.0 µm², 1,087 |
-| `u_bpu.u_ras` | 1,139.1 µm², 1,515 | 574.6 µm², 761 |
-| `u_bpu.u_sc` | 654.6 µm², 378 | 629.5 µm², 354 |
-| `u_bpu.u_tage` | 2,140.9 µm², 1,453 | 1,441.9 µm², 967 |
-| `u_bpu.u_ubtb` | 1,983.1 µm², 2,565 | 811.8 µm², 996 |
-| `u_decode` | 616.2 µm², 379 | 265.8 µm², 188 |
-| `u_f2_reg` | 230.5 µm², 435 | 168.0 µm², 307 |
-| `u_fetch` | 223.7 µm², 322 | 218.9 µm², 322 |
-| `u_fetch.u_icache` | 1,602.7 µm², 1,419 | 997.7 µm², 898 |
-| `u_fetch.u_itlb` | 2,057.3 µm², 3,478 | 1,051.6 µm², 1,781 |
-| `u_fetch.u_uopc` | 3,562.3 µm², 3,321 | 2,072.0 µm², 2,066 |
-| `u_ftq` | 6,068.7 µm², 7,051 | 4,053.1 µm², 4,599 |
-| `u_ifu` | 116.5 µm², 62 | 98.3 µm², 62 |
-| `u_pd_align` | 2.7 µm², 0 | 1.0 µm², 0 |
-| `u_pd_align.u_align` | 701.7 µm², 298 | 285.0 µm², 162 |
-| `u_pd_align.u_predecode` | 747.7 µm², 141 | 405.7 µm², 143 |
-| `u_regs` | 689.7 µm², 878 | 682.1 µm², 878 |
-| `u_uopq` | 3,722.8 µm², 3,731 | 1,702.5 µm², 1,883 |
-| `top` | 3.4 µm², 0 | 3.4 µm², 0 |
-| total of the per-unit run | 36,812.6 µm², 33,660 | 20,539.9 µm², 20,090 |
-| flat run (results table) | 36,741.5 µm², 33,645 | 20,481.2 µm², 20,065 |
+| `u_bpu` | 693.3 µm², 996 | 627.4 µm², 808 |
+| `u_bpu.u_bim` | 766.1 µm², 713 | 481.7 µm², 442 |
+| `u_bpu.u_btb` | 1,114.8 µm², 442 | 708.4 µm², 399 |
+| `u_bpu.u_hist` | 2,700.7 µm², 1,232 | 588.4 µm², 392 |
+| `u_bpu.u_ind` | 703.3 µm², 612 | 688.9 µm², 597 |
+| `u_bpu.u_loop` | 4,565.9 µm², 2,241 | 2,074.7 µm², 1,087 |
+| `u_bpu.u_ras` | 1,132.2 µm², 1,515 | 579.7 µm², 761 |
+| `u_bpu.u_sc` | 650.4 µm², 378 | 629.9 µm², 354 |
+| `u_bpu.u_tage` | 2,137.2 µm², 1,453 | 1,439.3 µm², 967 |
+| `u_bpu.u_ubtb` | 1,982.0 µm², 2,565 | 811.1 µm², 996 |
+| `u_decode` | 615.1 µm², 379 | 264.5 µm², 188 |
+| `u_f2_reg` | 230.5 µm², 435 | 168.5 µm², 307 |
+| `u_fetch` | 221.3 µm², 322 | 216.8 µm², 322 |
+| `u_fetch.u_icache` | 1,607.5 µm², 1,419 | 1,000.3 µm², 898 |
+| `u_fetch.u_itlb` | 2,058.3 µm², 3,478 | 1,052.5 µm², 1,781 |
+| `u_fetch.u_uopc` | 3,603.9 µm², 3,321 | 2,058.9 µm², 2,066 |
+| `u_ftq` | 6,086.4 µm², 7,051 | 4,058.2 µm², 4,599 |
+| `u_ifu` | 111.9 µm², 62 | 98.6 µm², 62 |
+| `u_pd_align` | 3.2 µm², 0 | 0.6 µm², 0 |
+| `u_pd_align.u_align` | 700.2 µm², 298 | 285.8 µm², 162 |
+| `u_pd_align.u_predecode` | 754.4 µm², 141 | 411.4 µm², 143 |
+| `u_regs` | 695.0 µm², 878 | 691.6 µm², 878 |
+| `u_uopq` | 3,748.7 µm², 3,731 | 1,698.7 µm², 1,883 |
+| `top` | 3.6 µm², 0 | 3.4 µm², 0 |
+| total of the per-unit run | 36,885.9 µm², 33,662 | 20,639.3 µm², 20,092 |
+| flat run (results table) | 36,631.6 µm², 33,646 | 20,531.6 µm², 20,062 |
 
 The micro-op queue's body is now banked by lane and written and read through rotations by its
 tail and head pointers, with no per-entry compaction, and its rotation is written once as a small
 module. The update queues keep their entries in their slots, ordered by age, and build one next
-state. Per unit, before and after these changes (`make synth` of the RTL before them and of this
-RTL, both split by the per-unit run; the flat run's total also holds this RTL's loop predictor
-changes):
+state. Per unit, before and after these changes (`make synth` of the RTL before them and of the
+RTL that made them, both split by the per-unit run; the flat run's total also holds that RTL's loop
+predictor changes):
 
 | unit | large: before, after | small: before, after |
 |---|---|---|
@@ -193,7 +196,7 @@ the micro-op queue had 11,193.1 µm² of the large build's 43,865.7 µm² before
 
 Each way of the micro-op cache is now split into two banks by the low set bit, each a macro set of
 its own with half the rows. Its macros and cells before and after the split (`make synth` of the
-RTL before it and of this RTL, unit `u_fetch.u_uopc` of the per-unit run):
+RTL before it and of the RTL that made it, unit `u_fetch.u_uopc` of the per-unit run):
 
 | `u_fetch.u_uopc` | large: before, after | small: before, after |
 |---|---|---|
@@ -207,7 +210,7 @@ grows by 4 %. The small build's banks have 16 rows, and the shallowest macro of 
 32, so half of each is unused and the macro area doubles. The added standard cells hold the mux
 that picks the read bank for every line bit of every way, and each bank's own enable and address
 select. Every fill line now drives eight macro sets instead of four, and in the large build 6,568
-data pins of the micro-op cache's macros are over the slew limit before layout (none before the
+data pins of the micro-op cache's macros were over the slew limit before layout (none before the
 split).
 
 Conditional mispredicts per 1,000 instructions (`make test`). The limits are at most 5 % above the
@@ -225,46 +228,46 @@ predictor, the corrector or both turned off.
 
 | program | large: design, reference, gshare, instant reference | large: off | small: design, reference, gshare, instant reference | gshare ratio |
 |---|---|---|---|---|
-| `sort` | 33.06, 33.34, 49.94, 32.76 | 33.74 | 32.82, 32.96, 48.02, 32.80 | yes |
+| `sort` | 33.96, 33.92, 49.91, 33.36 | 34.66 | 32.91, 33.11, 48.05, 32.80 | yes |
 | `interp` | 0.036, 0.036, 0.143, 0.030 | 0.036 | 0.036, 0.036, 0.137, 0.030 | yes |
-| `recurse` | 1.74, 1.74, 3.11, 1.62 | 1.75 | 1.83, 1.79, 3.01, 1.75 | yes |
-| `databranch` | 25.32, 25.69, 58.53, 23.41 | 29.36 | 35.32, 35.07, 63.67, 30.68 | no (random data) |
+| `recurse` | 1.83, 1.86, 3.11, 1.69 | 1.86 | 1.83, 1.80, 3.01, 1.75 | yes |
+| `databranch` | 26.15, 26.15, 58.59, 23.72 | 32.31 | 35.32, 35.07, 63.67, 30.68 | no (random data) |
 | `twosite` | 0.140, 0.140, 0.462, 0.075 | 0.140 | 0.107, 0.107, 0.430, 0.075 | yes |
-| `threebr` | 1.08, 1.05, 1.07, 0.700 | 1.28 | 0.933, 0.949, 0.966, 0.700 | yes |
-| `bytecode` | 0.241, 0.236, 4.04, 0.205 | 0.239 | 0.228, 0.231, 5.46, 0.208 | yes |
-| `treewalk` | 4.64, 4.67, 29.63, 4.58 | 4.88 | 5.12, 5.08, 38.67, 4.97 | yes |
-| `deeprec` | 40.21, 40.13, 50.07, 40.57 | 40.77 | 40.66, 40.32, 47.84, 40.54 | no (random data) |
-| `dispatch` | 0.032, 0.034, 2.41, 0.032 | 0.032 | 0.034, 0.035, 2.41, 0.034 | yes |
-| `bigloop` | 82.31, 82.37, 82.63, 82.71 | 82.70 | 82.75, 82.71, 82.92, 82.71 | no (random data) |
+| `threebr` | 1.10, 1.08, 1.07, 0.750 | 1.22 | 0.933, 0.949, 0.966, 0.700 | yes |
+| `bytecode` | 0.238, 0.231, 4.03, 0.187 | 0.239 | 0.228, 0.231, 5.46, 0.208 | yes |
+| `treewalk` | 4.86, 4.86, 29.62, 4.69 | 5.00 | 5.11, 5.16, 38.67, 4.97 | yes |
+| `deeprec` | 40.10, 40.50, 50.04, 40.18 | 40.97 | 40.76, 40.46, 47.84, 40.54 | no (random data) |
+| `dispatch` | 0.028, 0.028, 2.41, 0.028 | 0.028 | 0.034, 0.035, 2.41, 0.034 | yes |
+| `bigloop` | 82.50, 82.35, 82.63, 82.71 | 82.66 | 82.75, 82.71, 82.92, 82.71 | no (random data) |
 | `bankloop` | 0.367, 0.367, 0.249, 0.277 | 0.367 | 0.226, 0.226, 0.220, 0.220 | yes |
-| `loopcount` | 45.40, 44.89, 63.25, 44.35 | 47.27 | 44.56, 44.39, 60.57, 44.28 | no (random data) |
-| `looplong` | 43.62, 43.61, 46.69, 43.36 | 43.76 | 43.21, 43.30, 46.41, 43.32 | no (random data) |
-| `loopskip` | 62.27, 61.51, 95.11, 62.02 | 67.51 | 61.44, 60.85, 86.22, 62.09 | no (random data) |
-| `loopnest` | 44.68, 44.46, 78.28, 44.60 |  | 44.70, 44.78, 73.13, 43.91 | no (random data) |
-| `scbias` | 42.45, 42.78, 56.18, 40.97 | 42.81 | 41.22, 41.25, 55.12, 40.98 | no (random data) |
-| `uop_falsehit` | 7.97, 10.31, 9.38, 3.52 |  | 3.52, 3.52, 9.14, 3.28 | no |
+| `loopcount` | 44.54, 44.74, 63.25, 44.16 | 46.29 | 44.37, 44.29, 60.57, 44.28 | no (random data) |
+| `looplong` | 42.24, 41.85, 46.69, 42.57 | 42.75 | 43.38, 43.28, 46.44, 43.32 | no (random data) |
+| `loopskip` | 60.92, 61.04, 95.11, 61.39 | 66.18 | 61.53, 61.41, 86.27, 62.09 | no (random data) |
+| `loopnest` | 45.01, 45.40, 78.32, 44.77 |  | 44.31, 44.08, 73.11, 43.91 | no (random data) |
+| `scbias` | 42.35, 42.29, 56.20, 40.93 | 43.13 | 41.01, 41.18, 55.13, 40.98 | no (random data) |
+| `uop_falsehit` | 8.26, 10.45, 9.48, 3.40 |  | 3.52, 3.52, 9.14, 3.28 | no |
 | `loop_one` | 1.50, 1.69, 1.69, 0.250 |  | 0.624, 0.624, 1.69, 0.250 | no |
 
-The two new predictors gain most on the loop programs (`loopskip` 67.51 to 62.27, `loopcount` 47.27
-to 45.40) and on `databranch` (29.36 to 25.32), add mispredicts on `bytecode` (0.239 to 0.241), and
-take `threebr` from 1.28 to 1.08. The loop predictor's restore keeps its entries in sync across
+The two new predictors gain most on the loop programs (`loopskip` 66.18 to 60.92, `loopcount` 46.29
+to 44.54) and on `databranch` (32.31 to 26.15), and take `threebr` from 1.22 to 1.10 and `bytecode`
+from 0.239 to 0.238. The loop predictor's restore keeps its entries in sync across
 mispredicts of the loop body. Its counters (`make test`) before the restore of the two most recently
 advanced entries (the RTL before the two-entry checkpoint), with it, and with the restore of an
 entry saved out of sync that has resynced since (this RTL):
 
 | row | LOOP_RIGHT | LOOP_LOST | loop exits the design mispredicted of those the model got right |
 |---|---|---|---|
-| `databranch` | 3,179, 4,059, 4,059 | 882, 0, 0 | 97, 0, 0 of 1,015 |
+| `databranch` | 3,179, 4,059, 4,070 | 882, 0, 2 | 97 and 0 of 1,015, 0 of 1,017 |
 | `databranch_small` | 2,380, 4,059, 4,059 | 1,681, 0, 0 | 184, 0, 0 of 1,015 |
-| `loopcount` | 6,612, 6,690, 6,793 | 28, 73, 17 | 41, 29, 17 of 210 |
-| `loopcount_small` | 6,889, 6,892, 6,892 | 22, 10, 9 | 4, 4, 4 of 204 |
-| `loopskip` | 5,124, 5,141, 5,142 | 25, 4, 0 | 1, 2, 0 of 215 |
-| `loopskip_small` | 5,133, 5,155, 5,143 | 28, 7, 0 | 3, 1, 0 of 216 |
+| `loopcount` | 6,612, 6,690, 6,803 | 28, 73, 23 | 41 and 29 of 210, 13 of 208 |
+| `loopcount_small` | 6,889, 6,892, 6,877 | 22, 10, 25 | 4, 4, 5 of 204 |
+| `loopskip` | 5,124, 5,141, 5,146 | 25, 4, 0 | 1 and 2 of 215, 1 of 217 |
+| `loopskip_small` | 5,133, 5,155, 5,142 | 28, 7, 0 | 3, 1, 1 of 216 |
 
 Return and indirect-jump target mispredicts per 1,000 instructions, design and reference model
-with instant update (`make test`): `recurse` returns 1.04 and 0.63 large, 1.01 and 0.63 small;
+with instant update (`make test`): `recurse` returns 1.01 and 0.63 large, 0.99 and 0.63 small;
 `deeprec` returns 4.33 and 3.79 large, 7.59 and 7.19 small; `dispatch` indirect jumps 8.43 and
-8.43 large, 11.12 and 15.58 small; `interp` indirect jumps 38.1 and 38.2 large, 38.3 and 38.3
+8.43 large, 11.15 and 15.58 small; `interp` indirect jumps 38.1 and 38.2 large, 38.3 and 38.3
 small.
 
 ## Building and testing
@@ -297,23 +300,17 @@ for the tests, and the mutants wait until the tests have passed. The log ends wi
 wall time and the ten slowest rows with their build and run times. The stages overlap, so their
 times do not add up.
 
-`.ci/run` of the RTL before the two-block commit port, in a clean clone with an empty HOME, took 25
-minutes 42 seconds on an eight-core machine with nothing else running, and passed. Its stage wall
-times were lint 22 s, elaboration 2 s, unit benches 778 s, top-level rows 1,008 s, the team
-simulator's rows 590 s, proofs and their benches 365 s, coverage 7 s and mutants 534 s, the mutants
-starting when the tests had passed. The slowest builds are the two instrumented top-level
-testbenches (459 and 376 s), and the slowest unit benches build in about two minutes each. Before CI
-ran its stages at once, a run took 46 minutes, most of the unit stage spent building the loop unit
-testbench (now about two minutes, from 15). The same run took 39 minutes with both layouts and an
-equivalence check on the machine. On this RTL, which adds four top-level rows, it passed in 42
-minutes 34 seconds in a clean clone with an empty HOME while both layouts, their equivalence checks,
-a gate-level run and other simulations shared the machine (lint 54 s, unit benches 1,394 s,
-top-level rows 1,784 s, the team simulator's rows 1,083 s, proofs 867 s, mutants 770 s). It was not
-timed on an idle machine.
+`.ci/run` of this RTL passed in a clean clone with an empty HOME in about 23 minutes on an
+eight-core machine, while both layouts, their equivalence checks and `make synth` ran on the same
+machine. Its stage wall times were lint 14 s, elaboration 1 s, unit benches 650 s, top-level rows
+823 s, the team simulator's rows 475 s, proofs and their benches 442 s, coverage 4 s and mutants
+323 s, the mutants starting when the tests had passed. The slowest builds are the two instrumented
+top-level testbenches (406 and 393 s), and the slowest unit benches build in about two minutes each.
+It was not timed on an idle machine.
 
-`make synth`, `make gate` and `make pnr` run outside CI. The layout of the RTL before this one took
-23 minutes for the small build on two threads and 30 for the large on four, and the equivalence
-checks 8 and 15 minutes, with both builds and a CI run on the machine at once.
+`make synth`, `make gate` and `make pnr` run outside CI. The layout of this RTL took 9 minutes for
+the small build on two threads and 12 for the large on three, and the equivalence checks 2 and 11
+minutes, with both builds and a CI run on the machine at once.
 
 `make test` closes with one line, `N passed, N failed, N known to fail`. Every top-level row checks
 the delivered stream against the ISA simulator's trace, the return stack and history against the
@@ -358,8 +355,8 @@ either corner in the final report, and prints the count of each violation per co
 prints the design area and utilization, the macro count and footprint and the standard-cell area
 of the layout, and fails when one of these is missing or when the layout holds another number of
 macros than synthesis gave. The static timing of `make synth` prints the same three counts for the
-synthesized netlist without failing on them, because layout repairs them. The team's tools, their versions and the tool
-behind each step are described in `tools/README.rst`.
+synthesized netlist without failing on them, because layout repairs them. The team's tools, their
+versions and the tool behind each step are described in `tools/README.rst`.
 
 ## Layout
 
