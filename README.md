@@ -320,7 +320,8 @@ knob names the limits that it misses for a reason given in the known issues; suc
 as KNOWN and does not fail the run, while every other check of the row still does. Every row of
 `dv/tests/list` runs under Verilator, whose instrumented runs give the line and branch coverage of
 `make coverage` (99.7 % of lines and 99.6 % of branches in `.ci/run` of this RTL, target 90 %, with
-the exclusions and their reasons in `dv/cov/`). The rows tagged `+team_sim` also run under the team
+the exclusions and their reasons in `dv/cov/`). `make coverage` fails when either total is under
+the target or a corner-case counter of the test plan was reached by no row. The rows tagged `+team_sim` also run under the team
 simulator. They hold at least one row of every program and of both builds, and the run fails when a
 program of the list has none. A row's `+cover=` knob names the corner cases of the requirements that
 the row must reach, and every run prints its corner-case counters on a `MEASURE corner cases` line.
