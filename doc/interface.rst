@@ -479,7 +479,7 @@ Requests that meet
    * - fence.i and a refill in flight
      - the refill is drained and its data discarded; no later miss waits on it
    * - fence.i and a back-end redirect in the same cycle
-     - the redirect ends the stop; refills in flight are still discarded
+     - the redirect ends the stop, and refills in flight are still discarded
    * - clear and set of one I-cache valid bit in the same cycle
      - the clear wins
    * - sfence.vma or a context change and an outstanding TLB request
@@ -492,7 +492,7 @@ Requests that meet
        its entry freed in the cycle the index is sampled
    * - predictor update and prediction read of the same SRAM bank
      - the prediction read goes first; the update waits for a free cycle of its bank, and after
-       eight cycles holds S0 for one cycle, in which no prediction read is made; S0 does not hold
+       eight cycles holds S0 for one cycle, in which no prediction read is made. S0 does not hold
        in the cycle after a redirect, nor in the second cycle after a back-end redirect, and an
        aged update on a bank that these cycles read waits for the next cycle without a read of its
        bank, which comes at most two cycles later
