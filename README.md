@@ -300,13 +300,11 @@ for the tests, and the mutants wait until the tests have passed. The log ends wi
 wall time and the ten slowest rows with their build and run times. The stages overlap, so their
 times do not add up.
 
-`.ci/run` of this RTL passed in a clean clone with an empty HOME in about 23 minutes on an
-eight-core machine, while both layouts, their equivalence checks and `make synth` ran on the same
-machine. Its stage wall times were lint 14 s, elaboration 1 s, unit benches 650 s, top-level rows
-823 s, the team simulator's rows 475 s, proofs and their benches 442 s, coverage 4 s and mutants
-323 s, the mutants starting when the tests had passed. The slowest builds are the two instrumented
-top-level testbenches (406 and 393 s), and the slowest unit benches build in about two minutes each.
-It was not timed on an idle machine.
+`.ci/run` of this RTL passed in a clean clone with an empty HOME in 14 minutes 30 seconds on an
+eight-core machine with nothing else running. Its stage wall times were lint 11 s, elaboration 1 s,
+unit benches 407 s, top-level rows 592 s, the team simulator's rows 344 s, proofs and their benches
+205 s, coverage 3 s and mutants 278 s, the mutants starting when the tests had passed. With both
+layouts, their equivalence checks and `make synth` on the same machine it took about 23 minutes.
 
 `make synth`, `make gate` and `make pnr` run outside CI. The layout of this RTL took 9 minutes for
 the small build on two threads and 12 for the large on three, and the equivalence checks 2 and 11
