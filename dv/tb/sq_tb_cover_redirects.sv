@@ -19,10 +19,10 @@ module sq_tb_cover_redirects
   localparam u64_t PacketMask = u64_t'(Cfg.FetchBytes - 1);
 
   function automatic bit straddling(u64_t target);
-    u64_t paddr;
+    int unsigned first_half;
     if ((target & PacketMask) != PacketMask - 1 || memory == null || pagemap == null) return 1'b0;
-    paddr = pagemap.to_physical(target);
-    return ((memory.read64(paddr) >> (8 * paddr[2:0])) & 64'h3) == 64'h3;
+    first_half = image_halfword(pagemap.to_physical(target));
+    return first_half[1:0] == 2'b11;
   endfunction
 
   initial sq_tb_cover_watch(CoverRedirectsMeetRefill);

@@ -1,6 +1,7 @@
 // Counts cycles in which an aged update holds S0. In the cycle after a redirect, and in the second
-// after a back-end redirect, S0 makes its read anyway, and those cycles do not count. An aged update in the cycle in which the block after a
-// straddling back-end redirect target is due counts apart, whether or not it holds S0.
+// after a back-end redirect, S0 makes its read anyway, and those cycles do not count. An aged
+// update in the cycle in which the block after a straddling back-end redirect target is due counts
+// apart, whether or not it holds S0.
 module sq_tb_cover_updq
   import sq_tb_cover_pkg::*;
 (
