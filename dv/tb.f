@@ -17,6 +17,7 @@ dv/tb/sq_tb_cover_updq.sv
 dv/tb/sq_tb_cover_uopc.sv
 dv/tb/sq_tb_cover_ras.sv
 dv/tb/sq_tb_cover_ftq.sv
+dv/tb/sq_tb_cover_s2.sv
 dv/tb/sq_tb_icache_watch.sv
 dv/tb/sq_tb_uopc_incl.sv
 dv/tb/sq_tb_cover_bind.sv

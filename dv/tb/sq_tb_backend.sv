@@ -181,6 +181,11 @@ module sq_tb_backend
 
   int commits;
 
+  // Back-end redirects sampled at this edge and in the run of follow-ups it belongs to
+  bit redirect_this_edge;
+  bit follow_up_scheduled;
+  int burst_run;
+
   // End of test
   bit ended;
   int end_idx;
@@ -315,6 +320,8 @@ module sq_tb_backend
     fence_pending = 0;
     context_pending = 0;
     fence_trap_wait = 0;
+    follow_up_scheduled = 0;
+    burst_run = 0;
     ended = 0;
     done = 0;
     penalty_armed = 0;
@@ -1115,18 +1122,19 @@ module sq_tb_backend
     return candidates[rng.range(0, candidates.size() - 1)];
   endfunction
 
-  // Replay or interrupt naming a recent correct-path micro-op
-  function automatic void inject(bit trap);
+  // Replay or interrupt naming a recent correct-path micro-op, sampled delay cycles after the next
+  // edge
+  function automatic bit inject(bit trap, int unsigned delay = 0);
     int first = (records.size() > 8) ? records.size() - 8 : 0;
     int pick;
     record_t victim;
     if (first < inject_floor) first = inject_floor;
-    if (first >= records.size()) return;
+    if (first >= records.size()) return 0;
     pick   = rng.range(first, records.size() - 1);
     if (knobs.replay_even != 0) pick = pick_even(first);
-    if (pick < 0) return;
+    if (pick < 0) return 0;
     victim = records[pick];
-    if (victim.stub) return;
+    if (victim.stub) return 0;
     while (records.size() > pick) void'(records.pop_back());
     expect_index = victim.trace_index;
     sq_tb_ref_time_pkg::restart_at(expect_index);
@@ -1134,9 +1142,29 @@ module sq_tb_backend
       expect_stub = 1;
       resume_pc   = victim.pc;
       interrupts++;
-      decide(SqRedirTrap, victim.idx, victim.offset, 1'b1, StubPc, 0);
+      decide(SqRedirTrap, victim.idx, victim.offset, 1'b1, StubPc, delay);
     end else begin
-      decide(SqRedirReplay, victim.idx, victim.offset, 1'b0, victim.pc, 0);
+      decide(SqRedirReplay, victim.idx, victim.offset, 1'b0, victim.pc, delay);
+    end
+    return 1;
+  endfunction
+
+  // burst_pct: a back-end redirect is followed by a replay, or one time in four an interrupt, of a
+  // recent micro-op that it left standing, 1 to burst_gap_max cycles later, up to burst_max
+  // redirects in a run. Gaps of 1 and 2 meet the cycles in which S0 reads whatever the update
+  // queues hold, 3 the S2 result of the first redirect's target and 4 its pre-decode check. The
+  // follow-up squashes the stub of a trap that is still to come, but never follows a fence.i
+  // whose interrupt waits for a micro-op.
+  function automatic void follow_up();
+    bit stub_due = expect_stub;
+    int unsigned gap_max = (knobs.burst_gap_max > 0) ? knobs.burst_gap_max : 1;
+    if (knobs.burst_pct == 0 || burst_run >= int'(knobs.burst_max) || fence_trap_wait) return;
+    if (rng.range(0, 99) >= knobs.burst_pct) return;
+    expect_stub = 0;
+    if (inject(rng.range(0, 3) == 0, rng.range(0, gap_max - 1))) begin
+      follow_up_scheduled = 1;
+    end else begin
+      expect_stub = stub_due;
     end
   endfunction
 
@@ -1413,7 +1441,12 @@ module sq_tb_backend
       // Redirect that this edge samples
       if (redirect_valid_o && fence_i_o)
         sq_tb_cover_pkg::sq_tb_cover_hit(sq_tb_cover_pkg::CoverFenceIMeetsRedirect);
-      if (redirect_valid_o) redirect_sampled(redirect_o);
+      redirect_this_edge = redirect_valid_o;
+      if (redirect_valid_o) begin
+        burst_run = follow_up_scheduled ? burst_run + 1 : 1;
+        follow_up_scheduled = 0;
+        redirect_sampled(redirect_o);
+      end
       note_ftq_held();
 
       // Check what can be checked
@@ -1437,9 +1470,10 @@ module sq_tb_backend
 
       // Injected events
       if (!window && !expect_stub && !ended && records.size() > 0) begin
-        if (knobs.replay_rate != 0 && rng.chance(knobs.replay_rate)) inject(0);
-        else if (knobs.trap_rate != 0 && rng.chance(knobs.trap_rate)) inject(1);
+        if (knobs.replay_rate != 0 && rng.chance(knobs.replay_rate)) void'(inject(0));
+        else if (knobs.trap_rate != 0 && rng.chance(knobs.trap_rate)) void'(inject(1));
       end
+      if (redirect_this_edge && !window && !ended && records.size() > 0) follow_up();
 
       // Drive the next cycle
       redirect_valid_o <= 1'b0;

@@ -28,7 +28,8 @@ bind sq_ifu sq_tb_cover_redirects #(
     .backend_redirect_i  (redirect_valid_i),
     .backend_target_i    (redirect_i.target),
     .predecode_redirect_i(u_bpu.pd_redirect_i.valid),
-    .refill_beat_i       (axi_r_valid_i && axi_r_ready_o)
+    .refill_beat_i       (axi_r_valid_i && axi_r_ready_o),
+    .fence_i_i           (fence_i_i)
 );
 
 bind sq_pred_updq sq_tb_cover_updq u_cover_updq (
@@ -82,4 +83,20 @@ bind sq_ftq sq_tb_cover_ftq #(
     .s2_idx_i        (s2_idx_i),
     .redirect_i      (redirect_i),
     .restore_parked_i(redirect_i.valid && redirect_i.src != SqSrcOverride && redirect_parked_same)
+);
+
+bind sq_bpu sq_tb_cover_s2 u_cover_s2 (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .backend_redirect_i  (be_redirect_valid_i),
+    .backend_idx_i       (be_redirect_i.ftq_idx),
+    .predecode_redirect_i(pd_redirect_i.valid),
+    .redirect_i          (redirect_o),
+    .alloc_valid_i       (alloc_valid_o),
+    .alloc_ready_i       (alloc_ready_i),
+    .alloc_idx_i         (alloc_idx_i),
+    .alloc_pred_i        (alloc_pred_o),
+    .s2_valid_i          (s2_valid_o),
+    .s2_idx_i            (s2_idx_o),
+    .s2_pred_i           (s2_pred_o)
 );

@@ -28,6 +28,16 @@ package sq_tb_cover_pkg;
     CoverPcReadSame,
     CoverPcReadNext,
     CoverFenceIMeetsRedirect,
+    CoverRedirectBurst2,
+    CoverRedirectBurst3,
+    CoverRedirectMeetsPredecode,
+    CoverRedirectMeetsOverride,
+    CoverRedirectSquashesS2,
+    CoverRedirectMeetsAlloc,
+    CoverRedirectMeetsFtqFull,
+    CoverRedirectMeetsAged,
+    CoverAgedAfterRedirect,
+    CoverFenceIThenRedirect,
     CoverCases
   } sq_tb_cover_e;
 
@@ -47,6 +57,10 @@ package sq_tb_cover_pkg;
   // Edges that end cycle 2 of a back-end redirect to a straddling target, the cycle in which the
   // block after the target is due
   bit straddle_next_due[longint unsigned];
+
+  // Edges that sampled a back-end redirect or an aged update, kept for the last few edges
+  bit backend_edge[longint unsigned];
+  bit aged_edge[longint unsigned];
 
   // Return-stack overflows not yet followed by a return mispredict
   bit ras_overflow_pending;
@@ -78,6 +92,16 @@ package sq_tb_cover_pkg;
       CoverPcReadSame: return "pc_read_same";
       CoverPcReadNext: return "pc_read_next";
       CoverFenceIMeetsRedirect: return "fence_i_meets_redirect";
+      CoverRedirectBurst2: return "redirect_burst2";
+      CoverRedirectBurst3: return "redirect_burst3";
+      CoverRedirectMeetsPredecode: return "redirect_meets_predecode";
+      CoverRedirectMeetsOverride: return "redirect_meets_override";
+      CoverRedirectSquashesS2: return "redirect_squashes_s2";
+      CoverRedirectMeetsAlloc: return "redirect_meets_alloc";
+      CoverRedirectMeetsFtqFull: return "redirect_meets_ftq_full";
+      CoverRedirectMeetsAged: return "redirect_meets_aged";
+      CoverAgedAfterRedirect: return "aged_after_redirect";
+      CoverFenceIThenRedirect: return "fence_i_then_redirect";
       default: return "unknown";
     endcase
   endfunction
@@ -146,6 +170,33 @@ package sq_tb_cover_pkg;
     if (!straddle_next_due.exists(cover_edge)) return;
     cover_hits[CoverStraddleRedirectAged]++;
     straddle_next_due.delete(cover_edge);
+  endfunction
+
+  // A back-end redirect and an aged update at one edge, or the update one or two edges after the
+  // redirect, in the cycles where S0 makes its read anyway. Either monitor may run first.
+  function automatic void sq_tb_cover_edges_trim();
+    longint unsigned stale[$];
+    foreach (backend_edge[at]) if (at + 4 < cover_edge) stale.push_back(at);
+    foreach (stale[i]) backend_edge.delete(stale[i]);
+    stale.delete();
+    foreach (aged_edge[at]) if (at + 4 < cover_edge) stale.push_back(at);
+    foreach (stale[i]) aged_edge.delete(stale[i]);
+  endfunction
+
+  function automatic void sq_tb_cover_backend_edge();
+    sq_tb_cover_edges_trim();
+    backend_edge[cover_edge] = 1'b1;
+    if (aged_edge.exists(cover_edge)) cover_hits[CoverRedirectMeetsAged]++;
+  endfunction
+
+  // Counted once per edge however many queues hold an aged update
+  function automatic void sq_tb_cover_aged_edge();
+    if (aged_edge.exists(cover_edge)) return;
+    sq_tb_cover_edges_trim();
+    aged_edge[cover_edge] = 1'b1;
+    if (backend_edge.exists(cover_edge)) cover_hits[CoverRedirectMeetsAged]++;
+    if (backend_edge.exists(cover_edge - 1) || backend_edge.exists(cover_edge - 2))
+      cover_hits[CoverAgedAfterRedirect]++;
   endfunction
 
   // Names of the +cover=NAME[,NAME...] knob, or of +cover_none= with none set

@@ -1,6 +1,7 @@
 // Counts cycles in which both redirects reach the arbiter while a refill beat is taken, and every
 // pre-decode redirect. Marks every back-end redirect whose target is a 32-bit instruction in the
-// last halfword of its packet, read from the testbench's memory.
+// last halfword of its packet, read from the testbench's memory, and counts back-end redirects in
+// two and three consecutive cycles and those one or two cycles after a fence.i pulse.
 module sq_tb_cover_redirects
   import sq_pkg::*;
   import sq_tb_pkg::*;
@@ -13,7 +14,8 @@ module sq_tb_cover_redirects
     input logic backend_redirect_i,
     input sq_vaddr_t backend_target_i,
     input logic predecode_redirect_i,
-    input logic refill_beat_i
+    input logic refill_beat_i,
+    input logic fence_i_i
 );
 
   localparam u64_t PacketMask = u64_t'(Cfg.FetchBytes - 1);
@@ -25,7 +27,17 @@ module sq_tb_cover_redirects
     return first_half[1:0] == 2'b11;
   endfunction
 
-  initial sq_tb_cover_watch(CoverRedirectsMeetRefill);
+  int unsigned burst;
+  int unsigned since_fence;
+
+  initial begin
+    sq_tb_cover_watch(CoverRedirectsMeetRefill);
+    sq_tb_cover_watch(CoverRedirectBurst2);
+    sq_tb_cover_watch(CoverRedirectBurst3);
+    sq_tb_cover_watch(CoverFenceIThenRedirect);
+    burst = 0;
+    since_fence = 3;
+  end
 
   always @(negedge clk_i) cover_edge++;
 
@@ -37,7 +49,16 @@ module sq_tb_cover_redirects
     end
     if (rst_ni && backend_redirect_i) begin
       sq_tb_cover_backend_redirect(straddling(u64_t'(backend_target_i)));
+      sq_tb_cover_backend_edge();
     end
+
+    // Back-end redirects in consecutive cycles, and one or two cycles after a fence.i pulse
+    burst = (rst_ni && backend_redirect_i) ? burst + 1 : 0;
+    if (burst == 2) sq_tb_cover_hit(CoverRedirectBurst2);
+    if (burst == 3) sq_tb_cover_hit(CoverRedirectBurst3);
+    if (rst_ni && backend_redirect_i && since_fence inside {[1 : 2]})
+      sq_tb_cover_hit(CoverFenceIThenRedirect);
+    since_fence = (rst_ni && fence_i_i) ? 0 : ((since_fence < 3) ? since_fence + 1 : 3);
   end
 
 endmodule
