@@ -341,11 +341,13 @@ For each halfword ``h`` at or after the block's start, the entry whose offset is
 matches) gives the halfword a hit, its entry number, whether it is confident, whether it predicts
 (confident and in sync), and its prediction: ``dir`` while ``spec`` differs from ``trip``, and the
 exit (``!dir``) when they are equal. These values already include the S2 advance of the same cycle
-(below), so loop blocks that follow each other in consecutive cycles count every iteration. They
-do not include what the cycle's retirement does, so an entry that the cycle's training frees or
-allocates is still seen as it was at the start of the cycle with that advance. The direction of a
-halfword that does not predict, and the metadata's direction of a leading slot whose prediction was
-not there, are left open, because nothing uses them. The
+(below), so loop blocks that follow each other in consecutive cycles count every iteration. A
+redirect that cancels the advance squashes the S1 block as well, so the values can take the S2
+block's step in that cycle without a check of the redirect. They do not include what the cycle's
+retirement does, so an entry that the cycle's training frees or allocates is still seen as it was at
+the start of the cycle with that advance. The direction of a halfword that does not predict, and the
+metadata's direction of a leading slot whose prediction was not there, are left open, because
+nothing uses them. The
 BPU takes a BTB slot's loop prediction by selecting the slot offset's halfword. A conditional slot
 uses it when the halfword predicts, the loop enable bit is set and the usefulness counter (below) is
 at least 0, except that slot 1 yields to a confident entry on slot 0. The loop prediction then

@@ -611,6 +611,7 @@ module sq_bpu
       .lookup_conf_o  (loop_hw_conf),
       .lookup_dir_o   (loop_hw_dir),
       .stage_i        (s1_valid_q && !redirect_o.valid),
+      .forward_valid_i(s2_valid_q),
       .advance_valid_i(s2_valid_q && !be_redirect_valid_i && !pd_redirect_i.valid),
       .s2_ptr_i       ('{phase: s2_phase_q, idx: s2_idx_q}),
       .s2_pred_i      (s2_pred_q),

@@ -22,7 +22,9 @@ module sq_loop
     // S1 block moves to S2
     input logic stage_i,
 
-    // S2 block: final prediction, advance and metadata
+    // S2 block: final prediction, advance and metadata. forward_valid_i is the S2 block before
+    // this cycle's redirects, for the S1 forward alone.
+    input  logic          forward_valid_i,
     input  logic          advance_valid_i,
     input  sq_ftq_ptr_t   s2_ptr_i,
     input  sq_pred_t      s2_pred_i,
@@ -250,6 +252,8 @@ module sq_loop
   assign lead = !own_conf[0] && own_conf[1];
 
   // Advance of the S2 block by its final prediction
+  step_e [Entries-1:0] bound_step;
+  step_e [Entries-1:0] forward_step;
   step_e [Entries-1:0] advance_step;
   mark_t advance_mark;
 
@@ -257,12 +261,14 @@ module sq_loop
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      advance_step[i] = StepNone;
-      if (advance_valid_i && (bound[0][i] || bound[1][i])) begin
-        advance_step[i] = block_step(
+      bound_step[i] = StepNone;
+      if (bound[0][i] || bound[1][i]) begin
+        bound_step[i] = block_step(
             entry_q[i].offset, entry_q[i].dir, s2_pred_i.end_offset, s2_pred_i.taken
         );
       end
+      forward_step[i] = forward_valid_i ? bound_step[i] : StepNone;
+      advance_step[i] = advance_valid_i ? bound_step[i] : StepNone;
     end
   end
 
@@ -311,7 +317,8 @@ module sq_loop
   end
 
   // S1 lookup. The direction takes this cycle's S2 advance, so that loop blocks in consecutive
-  // cycles count every iteration.
+  // cycles count every iteration. The forward leaves out the redirects that cancel the advance,
+  // because they arrive late and squash the S1 block as well, whose results are then dropped.
   sq_hw_t lookup_start;
   tag_t lookup_tag;
   logic [Entries-1:0] tag_hit;
@@ -332,7 +339,7 @@ module sq_loop
     for (int i = 0; i < Entries; i++) begin
       count_t forward_count;
       tag_hit[i] = valid_q[i] && (entry_q[i].tag == lookup_tag);
-      forward_count = count_step(entry_q[i].spec, advance_step[i]);
+      forward_count = count_step(entry_q[i].spec, forward_step[i]);
       forward_dir[i] = (forward_count == entry_q[i].trip) ? !entry_q[i].dir : entry_q[i].dir;
     end
   end

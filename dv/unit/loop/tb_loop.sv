@@ -22,6 +22,7 @@ module tb;
   logic [PacketHw-1:0] lookup_conf;
   logic [PacketHw-1:0] lookup_dir;
   logic stage;
+  logic forward_valid;
   logic advance_valid;
   sq_ftq_ptr_t s2_ptr;
   sq_pred_t s2_pred;
@@ -54,6 +55,7 @@ module tb;
       .lookup_conf_o  (lookup_conf),
       .lookup_dir_o   (lookup_dir),
       .stage_i        (stage),
+      .forward_valid_i(forward_valid),
       .advance_valid_i(advance_valid),
       .s2_ptr_i       (s2_ptr),
       .s2_pred_i      (s2_pred),
@@ -198,6 +200,7 @@ module tb;
     lookup_valid = in.lookup_valid;
     lookup_pc = in.lookup_pc;
     stage = in.stage;
+    forward_valid = in.s2_valid;
     advance_valid = in.advance_valid;
     s2_ptr = in.s2_ptr;
     s2_pred = in.s2_pred;
