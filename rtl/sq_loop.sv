@@ -470,6 +470,7 @@ module sq_loop
   logic alloc_valid;
   logic age_decay;
   index_t alloc_index;
+  logic [Entries-1:0] alloc_hot;
   logic youngest_retires;
 
   assign update_tag = packet_tag(update_i.pc[VaddrBits-1:PacketBits]);
@@ -538,6 +539,16 @@ module sq_loop
   assign age_decay = (alloc_want != 2'b00) && (free_entry == '0);
   assign alloc_index = first_set(free_entry);
 
+  // The same first free entry as a one-hot vector, for the entries' next state
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      alloc_hot[i] = free_entry[i];
+      for (int j = 0; j < i; j++) begin
+        if (free_entry[j]) alloc_hot[i] = 1'b0;
+      end
+    end
+  end
+
   // Nothing younger than the retiring block is in flight
   assign youngest_retires = retire_valid_i && (mark_of(youngest_ptr_i) == retire_mark);
 
@@ -556,6 +567,9 @@ module sq_loop
       logic [LoopAgeBits-1:0] age;
       logic outcome;
       logic predicted;
+      count_t sum_kept;
+      count_t sum_continued;
+      count_t resync_sum;
       entry_t [1:0] pass_entry;
       logic [1:0] pass_valid;
       logic [1:0] pass_in_sync;
@@ -594,14 +608,24 @@ module sq_loop
           end
         end
 
+        // The resync sum for each outcome of the training is formed ahead of it, to keep the
+        // commit update off the adder
+        sum_kept = count_add(entry.committed, entry.spec);
+        sum_continued = count_add(count_step(entry.committed, StepContinue), entry.spec);
+        resync_sum = sum_kept;
+
         // Training
         if (trained[i]) begin
           clean = 1'b0;
           outcome = train_hit[0][i] ? update_i.br_taken[0] : update_i.br_taken[1];
           predicted = loop_held && update_meta.avail && (update_entry == index_t'(i));
           if (outcome == entry.dir) begin
-            if (entry.committed == CountMax) valid = 1'b0;
-            else entry.committed = entry.committed + 1'b1;
+            if (entry.committed == CountMax) begin
+              valid = 1'b0;
+            end else begin
+              entry.committed = entry.committed + 1'b1;
+              resync_sum = sum_continued;
+            end
           end else begin
             if (entry.committed == '0) begin
               valid = 1'b0;
@@ -612,6 +636,7 @@ module sq_loop
               entry.conf = '0;
             end
             entry.committed = '0;
+            resync_sum = entry.spec;
           end
           if (predicted && update_meta.dir == outcome) begin
             if (update_meta.other_dir != outcome && age != AgeMax) begin
@@ -629,7 +654,7 @@ module sq_loop
         if (retire_valid_i && valid && mark_live && entry.mark == retire_mark) begin
           mark_live = 1'b0;
           if (!in_sync) begin
-            if (!entry.exit_seen) entry.spec = count_add(entry.committed, entry.spec);
+            if (!entry.exit_seen) entry.spec = resync_sum;
             entry.exit_seen = 1'b0;
             entry.mark = mark_of(youngest_ptr_i);
             in_sync = 1'b1;
@@ -643,7 +668,7 @@ module sq_loop
         if (valid && in_sync && !mark_live) entry.spec = entry.committed;
 
         // Allocation, or aging when no entry is free
-        if (alloc_valid && index_t'(i) == alloc_index) begin
+        if (alloc_valid && alloc_hot[i]) begin
           valid = 1'b1;
           entry.tag = update_tag;
           entry.offset = update_i.pd.cfi[alloc_branch].offset[SlotBits-1:0];
@@ -664,7 +689,7 @@ module sq_loop
 
         // Advance
         if (pass == 0 && advance_step[i] != StepNone && valid &&
-            !(alloc_valid && index_t'(i) == alloc_index)) begin
+            !(alloc_valid && alloc_hot[i])) begin
           if (in_sync) begin
             entry.spec = count_step(entry.spec, advance_step[i]);
             entry.mark = advance_mark;
@@ -745,7 +770,7 @@ module sq_loop
 
   always_comb begin
     recent_mask_d = freed;
-    if (alloc_valid) recent_mask_d[alloc_index] = 1'b1;
+    if (alloc_valid) recent_mask_d = recent_mask_d | alloc_hot;
   end
 
   // The rest of the update and of the prediction belongs to other predictors
