@@ -398,7 +398,6 @@ module sq_loop
   logic [Entries-1:0] restore_stepped;
   count_t [Entries-1:0] restore_spec;
   step_e [Entries-1:0] restore_step;
-  logic [Entries-1:0] desync;
 
   assign restore_mark = mark_of(restore_ptr_i);
   assign restore_tag  = packet_tag(restore_pc_i[VaddrBits-1:PacketBits]);
@@ -577,7 +576,6 @@ module sq_loop
       logic [1:0] pass_clean;
       logic [1:0][LoopAgeBits-1:0] pass_age;
 
-      desync[i] = 1'b0;
       for (int pass = 0; pass < 2; pass++) begin
         entry = entry_q[i];
         valid = valid_q[i];
@@ -597,7 +595,6 @@ module sq_loop
             in_sync = 1'b1;
             mark_live = 1'b1;
           end else if (!in_sync || (mark_live && !younger(restore_mark, entry.mark))) begin
-            desync[i] = restore_valid_i && in_sync;
             entry.spec = '0;
             entry.mark = restore_mark;
             entry.exit_seen = 1'b0;
@@ -718,7 +715,41 @@ module sq_loop
     end
   end
 
-  assign perf_desync_o = (LoopEntryBits + 1)'($countones(desync));
+  // Entries that the restore takes out of sync: those in sync with a live mark no younger than
+  // B, less the ones that a record keeps. We count the first group from the flops and take off
+  // the records' entries last, because the records arrive late.
+  logic [Entries-1:0] desync_reach;
+  logic [1:0] record_desync;
+  logic records_same;
+  logic [LoopEntryBits:0] reach_count;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      desync_reach[i] = valid_q[i] && in_sync_q[i] && mark_live_q[i] &&
+          !younger(restore_mark, entry_q[i].mark);
+    end
+    for (int k = 0; k < 2; k++) begin
+      index_t index;
+      index = restore_meta_i.cp[k].entry[IndexBits-1:0];
+      record_desync[k] = restore_meta_i.cp[k].valid && desync_reach[index] &&
+          (restore_meta_i.cp[k].in_sync || clean_q[index]);
+    end
+  end
+
+  assign records_same = restore_meta_i.cp[0].entry[IndexBits-1:0] ==
+      restore_meta_i.cp[1].entry[IndexBits-1:0];
+  assign reach_count = (LoopEntryBits + 1)'($countones(desync_reach));
+
+  always_comb begin
+    perf_desync_o = '0;
+    if (restore_valid_i) begin
+      perf_desync_o = reach_count;
+      if (record_desync != 2'b00) perf_desync_o = reach_count - 1'b1;
+      if (record_desync == 2'b11 && !records_same) begin
+        perf_desync_o = reach_count - (LoopEntryBits + 1)'(2);
+      end
+    end
+  end
 
   // Recent entries: the restored records at a restore, else the advanced entries ahead of the old
   // list, confident ones first. An entry counts as advanced by the state at the start of the cycle.
