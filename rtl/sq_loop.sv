@@ -22,7 +22,9 @@ module sq_loop
     // S1 block moves to S2
     input logic stage_i,
 
-    // S2 block: final prediction, advance and metadata
+    // S2 block: final prediction, advance and metadata. forward_valid_i is the S2 block before
+    // this cycle's redirects, for the S1 forward alone.
+    input  logic          forward_valid_i,
     input  logic          advance_valid_i,
     input  sq_ftq_ptr_t   s2_ptr_i,
     input  sq_pred_t      s2_pred_i,
@@ -250,6 +252,8 @@ module sq_loop
   assign lead = !own_conf[0] && own_conf[1];
 
   // Advance of the S2 block by its final prediction
+  step_e [Entries-1:0] bound_step;
+  step_e [Entries-1:0] forward_step;
   step_e [Entries-1:0] advance_step;
   mark_t advance_mark;
 
@@ -257,12 +261,14 @@ module sq_loop
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      advance_step[i] = StepNone;
-      if (advance_valid_i && (bound[0][i] || bound[1][i])) begin
-        advance_step[i] = block_step(
+      bound_step[i] = StepNone;
+      if (bound[0][i] || bound[1][i]) begin
+        bound_step[i] = block_step(
             entry_q[i].offset, entry_q[i].dir, s2_pred_i.end_offset, s2_pred_i.taken
         );
       end
+      forward_step[i] = forward_valid_i ? bound_step[i] : StepNone;
+      advance_step[i] = advance_valid_i ? bound_step[i] : StepNone;
     end
   end
 
@@ -311,7 +317,8 @@ module sq_loop
   end
 
   // S1 lookup. The direction takes this cycle's S2 advance, so that loop blocks in consecutive
-  // cycles count every iteration.
+  // cycles count every iteration. The forward leaves out the redirects that cancel the advance,
+  // because they arrive late and squash the S1 block as well, whose results are then dropped.
   sq_hw_t lookup_start;
   tag_t lookup_tag;
   logic [Entries-1:0] tag_hit;
@@ -332,7 +339,7 @@ module sq_loop
     for (int i = 0; i < Entries; i++) begin
       count_t forward_count;
       tag_hit[i] = valid_q[i] && (entry_q[i].tag == lookup_tag);
-      forward_count = count_step(entry_q[i].spec, advance_step[i]);
+      forward_count = count_step(entry_q[i].spec, forward_step[i]);
       forward_dir[i] = (forward_count == entry_q[i].trip) ? !entry_q[i].dir : entry_q[i].dir;
     end
   end
@@ -391,7 +398,6 @@ module sq_loop
   logic [Entries-1:0] restore_stepped;
   count_t [Entries-1:0] restore_spec;
   step_e [Entries-1:0] restore_step;
-  logic [Entries-1:0] desync;
 
   assign restore_mark = mark_of(restore_ptr_i);
   assign restore_tag  = packet_tag(restore_pc_i[VaddrBits-1:PacketBits]);
@@ -463,6 +469,7 @@ module sq_loop
   logic alloc_valid;
   logic age_decay;
   index_t alloc_index;
+  logic [Entries-1:0] alloc_hot;
   logic youngest_retires;
 
   assign update_tag = packet_tag(update_i.pc[VaddrBits-1:PacketBits]);
@@ -531,6 +538,16 @@ module sq_loop
   assign age_decay = (alloc_want != 2'b00) && (free_entry == '0);
   assign alloc_index = first_set(free_entry);
 
+  // The same first free entry as a one-hot vector, for the entries' next state
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      alloc_hot[i] = free_entry[i];
+      for (int j = 0; j < i; j++) begin
+        if (free_entry[j]) alloc_hot[i] = 1'b0;
+      end
+    end
+  end
+
   // Nothing younger than the retiring block is in flight
   assign youngest_retires = retire_valid_i && (mark_of(youngest_ptr_i) == retire_mark);
 
@@ -549,6 +566,9 @@ module sq_loop
       logic [LoopAgeBits-1:0] age;
       logic outcome;
       logic predicted;
+      count_t sum_kept;
+      count_t sum_continued;
+      count_t resync_sum;
       entry_t [1:0] pass_entry;
       logic [1:0] pass_valid;
       logic [1:0] pass_in_sync;
@@ -556,7 +576,6 @@ module sq_loop
       logic [1:0] pass_clean;
       logic [1:0][LoopAgeBits-1:0] pass_age;
 
-      desync[i] = 1'b0;
       for (int pass = 0; pass < 2; pass++) begin
         entry = entry_q[i];
         valid = valid_q[i];
@@ -576,7 +595,6 @@ module sq_loop
             in_sync = 1'b1;
             mark_live = 1'b1;
           end else if (!in_sync || (mark_live && !younger(restore_mark, entry.mark))) begin
-            desync[i] = restore_valid_i && in_sync;
             entry.spec = '0;
             entry.mark = restore_mark;
             entry.exit_seen = 1'b0;
@@ -587,14 +605,24 @@ module sq_loop
           end
         end
 
+        // The resync sum for each outcome of the training is formed ahead of it, to keep the
+        // commit update off the adder
+        sum_kept = count_add(entry.committed, entry.spec);
+        sum_continued = count_add(count_step(entry.committed, StepContinue), entry.spec);
+        resync_sum = sum_kept;
+
         // Training
         if (trained[i]) begin
           clean = 1'b0;
           outcome = train_hit[0][i] ? update_i.br_taken[0] : update_i.br_taken[1];
           predicted = loop_held && update_meta.avail && (update_entry == index_t'(i));
           if (outcome == entry.dir) begin
-            if (entry.committed == CountMax) valid = 1'b0;
-            else entry.committed = entry.committed + 1'b1;
+            if (entry.committed == CountMax) begin
+              valid = 1'b0;
+            end else begin
+              entry.committed = entry.committed + 1'b1;
+              resync_sum = sum_continued;
+            end
           end else begin
             if (entry.committed == '0) begin
               valid = 1'b0;
@@ -605,6 +633,7 @@ module sq_loop
               entry.conf = '0;
             end
             entry.committed = '0;
+            resync_sum = entry.spec;
           end
           if (predicted && update_meta.dir == outcome) begin
             if (update_meta.other_dir != outcome && age != AgeMax) begin
@@ -622,7 +651,7 @@ module sq_loop
         if (retire_valid_i && valid && mark_live && entry.mark == retire_mark) begin
           mark_live = 1'b0;
           if (!in_sync) begin
-            if (!entry.exit_seen) entry.spec = count_add(entry.committed, entry.spec);
+            if (!entry.exit_seen) entry.spec = resync_sum;
             entry.exit_seen = 1'b0;
             entry.mark = mark_of(youngest_ptr_i);
             in_sync = 1'b1;
@@ -636,7 +665,7 @@ module sq_loop
         if (valid && in_sync && !mark_live) entry.spec = entry.committed;
 
         // Allocation, or aging when no entry is free
-        if (alloc_valid && index_t'(i) == alloc_index) begin
+        if (alloc_valid && alloc_hot[i]) begin
           valid = 1'b1;
           entry.tag = update_tag;
           entry.offset = update_i.pd.cfi[alloc_branch].offset[SlotBits-1:0];
@@ -657,7 +686,7 @@ module sq_loop
 
         // Advance
         if (pass == 0 && advance_step[i] != StepNone && valid &&
-            !(alloc_valid && index_t'(i) == alloc_index)) begin
+            !(alloc_valid && alloc_hot[i])) begin
           if (in_sync) begin
             entry.spec = count_step(entry.spec, advance_step[i]);
             entry.mark = advance_mark;
@@ -686,7 +715,41 @@ module sq_loop
     end
   end
 
-  assign perf_desync_o = (LoopEntryBits + 1)'($countones(desync));
+  // Entries that the restore takes out of sync: those in sync with a live mark no younger than
+  // B, less the ones that a record keeps. We count the first group from the flops and take off
+  // the records' entries last, because the records arrive late.
+  logic [Entries-1:0] desync_reach;
+  logic [1:0] record_desync;
+  logic records_same;
+  logic [LoopEntryBits:0] reach_count;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      desync_reach[i] = valid_q[i] && in_sync_q[i] && mark_live_q[i] &&
+          !younger(restore_mark, entry_q[i].mark);
+    end
+    for (int k = 0; k < 2; k++) begin
+      index_t index;
+      index = restore_meta_i.cp[k].entry[IndexBits-1:0];
+      record_desync[k] = restore_meta_i.cp[k].valid && desync_reach[index] &&
+          (restore_meta_i.cp[k].in_sync || clean_q[index]);
+    end
+  end
+
+  assign records_same = restore_meta_i.cp[0].entry[IndexBits-1:0] ==
+      restore_meta_i.cp[1].entry[IndexBits-1:0];
+  assign reach_count = (LoopEntryBits + 1)'($countones(desync_reach));
+
+  always_comb begin
+    perf_desync_o = '0;
+    if (restore_valid_i) begin
+      perf_desync_o = reach_count;
+      if (record_desync != 2'b00) perf_desync_o = reach_count - 1'b1;
+      if (record_desync == 2'b11 && !records_same) begin
+        perf_desync_o = reach_count - (LoopEntryBits + 1)'(2);
+      end
+    end
+  end
 
   // Recent entries: the restored records at a restore, else the advanced entries ahead of the old
   // list, confident ones first. An entry counts as advanced by the state at the start of the cycle.
@@ -738,7 +801,7 @@ module sq_loop
 
   always_comb begin
     recent_mask_d = freed;
-    if (alloc_valid) recent_mask_d[alloc_index] = 1'b1;
+    if (alloc_valid) recent_mask_d = recent_mask_d | alloc_hot;
   end
 
   // The rest of the update and of the prediction belongs to other predictors
