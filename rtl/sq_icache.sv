@@ -50,6 +50,8 @@ module sq_icache
     output logic               evict_valid_o,
     output logic [SetBits-1:0] evict_set_o,
     output logic [WayBits-1:0] evict_way_o,
+    output logic               evict_demand_o,
+    output logic               evict_prefetch_o,
 
     // Refill end
     output logic                  done_valid_o,
@@ -264,11 +266,16 @@ module sq_icache
     end
   end
 
-  // One allocation per cycle, a demand miss first
-  assign demand_alloc = miss_i && !match && mshr_free && !fence_pending_q && !fence_i_i;
+  // One allocation per cycle, a demand miss first. The line, set and victim are picked before
+  // fence.i, which only cancels the allocation, so that the late pulse stays off the victim search.
+  logic demand_open;
+  logic prefetch_open;
+
+  assign demand_open = miss_i && !match && mshr_free && !fence_pending_q;
+  assign demand_alloc = demand_open && !fence_i_i;
   assign alloc = demand_alloc || prefetch_alloc;
-  assign alloc_line = demand_alloc ? lookup_line : next_line_q;
-  assign alloc_set = demand_alloc ? lookup_set : next_set_q;
+  assign alloc_line = demand_open ? lookup_line : next_line_q;
+  assign alloc_set = demand_open ? lookup_set : next_set_q;
   assign miss_ack_o = miss_i && (match || demand_alloc);
   assign miss_id_o = match ? match_id : free_id;
 
@@ -276,6 +283,10 @@ module sq_icache
   assign evict_valid_o = alloc;
   assign evict_set_o = alloc_set;
   assign evict_way_o = victim;
+
+  // Eviction terms before fence.i and the hold, for users that select with those late
+  assign evict_demand_o = demand_open;
+  assign evict_prefetch_o = prefetch_open;
 
   // Array ports; a refill write takes the macro and blocks a read of it
   logic [SetBits-1:0] rd_set;
@@ -450,8 +461,9 @@ module sq_icache
   // The victim could be the way that F1 offers to a stalled F2, so we wait while F1 holds a packet.
   // A demand allocation or a held packet in the issue cycle sends the candidate back to the probe,
   // because the line may be filled by the time the allocation port is free again.
-  assign prefetch_alloc = next_state_q == NextIssue && prefetch_enable_i && !demand_alloc &&
-      !refill_hold_i && mshr_free_two && !next_requested && !fence_pending_q && !fence_i_i;
+  assign prefetch_open = next_state_q == NextIssue && prefetch_enable_i && !demand_open &&
+      mshr_free_two && !next_requested && !fence_pending_q;
+  assign prefetch_alloc = prefetch_open && !refill_hold_i && !fence_i_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
