@@ -227,6 +227,8 @@ module sq_fetch
   logic [MshrIdBits-1:0] done_id;
   logic done_error;
   logic backend_redirect;
+  logic evict_demand;
+  logic evict_prefetch;
 
   assign f1_lookup = f1_valid_q && f1_state_q == F1Lookup;
   assign backend_redirect = redirect_i.valid && redirect_i.src == SqSrcBackend;
@@ -254,6 +256,8 @@ module sq_fetch
       .evict_valid_o     (evict_valid_o),
       .evict_set_o       (evict_set_o),
       .evict_way_o       (evict_way_o),
+      .evict_demand_o    (evict_demand),
+      .evict_prefetch_o  (evict_prefetch),
       .done_valid_o      (done_valid),
       .done_id_o         (done_id),
       .done_error_o      (done_error),
@@ -378,6 +382,34 @@ module sq_fetch
     else uopc_skip_q <= uopc_skip;
   end
 
+  // The micro-op cache read for either value of F2 ready, with and without fence.i, and the
+  // eviction that a prefetch makes only while F1 does not hold a packet. The cache selects its
+  // array ports with F2 ready and fence.i, which arrive late behind the back-end redirect.
+  logic [1:0] case_reads;
+  logic [1:0] case_accept;
+  logic [1:0] case_req_open;
+  logic [1:0] case_req_fence;
+  sq_vaddr_t [1:0] case_pc;
+  logic [1:0] case_evict;
+  logic [1:0] case_fill_waiting;
+
+  always_comb begin
+    for (int ready = 0; ready < 2; ready++) begin
+      logic go;
+      go = f1_offer && (ready != 0);
+      case_reads[ready] = f1_valid_q && (f1_state_q == F1Reread ||
+          (f1_state_q == F1Lookup && !go && !uopc_go && (hit || unknown || uopc_wait)));
+      case_accept[ready] = f0_valid && !partial_go && run_q && !halt_q &&
+          (!f1_valid_q || (go && f1_state_q != F1Fault) || uopc_go);
+      case_pc[ready] = case_reads[ready] ? f1_block_q.start_pc : f0_block.start_pc;
+      case_req_fence[ready] = case_reads[ready] ? f1_lookup_q : (case_accept[ready] && f0_lookup);
+      case_req_open[ready] = case_reads[ready] ?
+          (f1_lookup_q && !(uopc_wait && case_fill_waiting[ready] && !uopc_skip_q)) :
+          (case_accept[ready] && f0_lookup);
+      case_evict[ready] = evict_demand || (evict_prefetch && !(f1_lookup && (ready == 0)));
+    end
+  end
+
   sq_uopc #(
       .Cfg(Cfg)
   ) u_uopc (
@@ -386,6 +418,10 @@ module sq_fetch
       .enable_i          (uopc_enable_i),
       .rd_req_i          (uopc_rd),
       .rd_pc_i           (rd_pc),
+      .f2_ready_i        (f2_ready_i),
+      .rd_req_open_i     (case_req_open),
+      .rd_req_fence_i    (case_req_fence),
+      .rd_pc_case_i      (case_pc),
       .lookup_block_i    (f1_block),
       .lookup_ppn_i      (f1_ppn_q),
       .pend_valid_i      (pend_valid_i),
@@ -435,8 +471,10 @@ module sq_fetch
       .evict_valid_i     (evict_valid_o),
       .evict_set_i       (evict_set_o),
       .evict_way_i       (evict_way_o),
+      .evict_open_i      (case_evict),
       .fill_blocked_o    (build_cancel_o),
-      .fill_waiting_o    (uopc_fill_waiting)
+      .fill_waiting_o    (uopc_fill_waiting),
+      .fill_waiting_open_o(case_fill_waiting)
   );
 
   assign hit_valid_o = uopc_go;

@@ -27,6 +27,12 @@ module sq_uopc
     input logic      rd_req_i,
     input sq_vaddr_t rd_pc_i,
 
+    // The same read for either value of F2 ready, with and without fence.i
+    input logic                  f2_ready_i,
+    input logic      [1:0]       rd_req_open_i,
+    input logic      [1:0]       rd_req_fence_i,
+    input sq_vaddr_t [1:0]       rd_pc_case_i,
+
     // Lookup in F1
     input sq_fetch_block_t lookup_block_i,
     input sq_ppn_t lookup_ppn_i,
@@ -87,8 +93,10 @@ module sq_uopc
     input logic evict_valid_i,
     input logic [IcSetBits-1:0] evict_set_i,
     input logic [IcWayBits-1:0] evict_way_i,
+    input logic [1:0] evict_open_i,
     output logic fill_blocked_o,
-    output logic fill_waiting_o
+    output logic fill_waiting_o,
+    output logic [1:0] fill_waiting_open_o
 );
 
   localparam int unsigned Ways = 4;
@@ -161,6 +169,8 @@ module sq_uopc
   logic buf_stub;
   logic [DecodeWidth-1:0] buf_lanes;
   logic [DecodeWidth-1:0][UopBits-1:0] buf_uop;
+  logic buf_full;
+  logic buf_evict_match;
   logic buf_written;
 
   // Blocks of more than two rows, or whose edge instruction starts in the previous page, are not
@@ -226,6 +236,8 @@ module sq_uopc
       .buf_stub_o       (buf_stub),
       .buf_lanes_o      (buf_lanes),
       .buf_uop_o        (buf_uop),
+      .buf_full_o       (buf_full),
+      .buf_evict_match_o(buf_evict_match),
       .buf_written_i    (buf_written)
   );
 
@@ -242,7 +254,6 @@ module sq_uopc
   logic [WayBits-1:0] open_way_q;
 
   // Each bank serves the lookup first, then the fill buffer
-  logic [SetBits-1:0] rd_set;
   logic rd_bank;
   logic [SetBits-1:0] buf_set;
   logic buf_bank;
@@ -254,8 +265,7 @@ module sq_uopc
   line_t fill_line;
   logic [7:0] lfsr_q;
 
-  assign rd_set = rd_pc_i[PacketBits+:SetBits];
-  assign rd_bank = rd_set[0];
+  assign rd_bank = rd_pc_i[PacketBits];
   assign buf_set = buf_pc[PacketBits+:SetBits];
   assign buf_bank = buf_set[0];
   assign buf_set_valid = valid_q[buf_set];
@@ -263,14 +273,16 @@ module sq_uopc
   assign buf_written = fill_go;
 
   // Line 1 goes next to its open line 0, else it is dropped
+  logic fill_allowed;
+
   always_comb begin
     logic found;
     fill_way = '0;
     found = 1'b0;
-    fill_write = fill_go;
+    fill_allowed = 1'b1;
     if (buf_second) begin
-      fill_way   = open_way_q | WayBits'(1);
-      fill_write = fill_go && open_valid_q && (open_set_q == buf_set);
+      fill_way = open_way_q | WayBits'(1);
+      fill_allowed = open_valid_q && (open_set_q == buf_set);
     end else if (buf_has_second) begin
       for (int p = 0; p < Pairs; p++) begin
         if (!found && buf_set_valid[2*p+:2] == 2'b00) begin
@@ -288,6 +300,7 @@ module sq_uopc
       end
       if (!found) fill_way = lfsr_q[WayBits-1:0];
     end
+    fill_write = fill_go && fill_allowed;
     for (int w = 0; w < Ways; w++) way_write[w] = fill_write && (fill_way == WayBits'(w));
   end
 
@@ -309,9 +322,59 @@ module sq_uopc
     else lfsr_q <= {lfsr_q[6:0], lfsr_q[7] ^ lfsr_q[5] ^ lfsr_q[4] ^ lfsr_q[3]};
   end
 
+  // Array ports for every value of F2 ready and fence.i, where fence.i empties the fill buffer.
+  // Within a case the read request selects last, because it holds the FTQ's valid, which also
+  // follows the back-end redirect.
+  typedef struct packed {
+    logic req;
+    logic we;
+    logic [SetBits-2:0] addr;
+  } port_t;
+
+  logic [1:0] buf_open;
+  port_t [Ways-1:0][Banks-1:0][1:0][1:0] port_case;
+
+  always_comb begin
+    for (int ready = 0; ready < 2; ready++) begin
+      buf_open[ready] = buf_full && !fence_pending_q && enable_i &&
+          !(evict_open_i[ready] && buf_evict_match);
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      for (int b = 0; b < Banks; b++) begin
+        for (int ready = 0; ready < 2; ready++) begin
+          for (int fence = 0; fence < 2; fence++) begin
+            logic [SetBits-1:0] set;
+            logic read_here;
+            logic write_here;
+            logic write_past;
+            port_t read_port;
+            port_t idle_port;
+            set = rd_pc_case_i[ready][PacketBits+:SetBits];
+            read_here = set[0] == 1'(b);
+            write_here = (fence == 0) && buf_open[ready] && fill_allowed &&
+                (fill_way == WayBits'(w)) && (buf_bank == 1'(b));
+            write_past = write_here && (set[0] != buf_bank);
+            read_port.req = read_here || write_past;
+            read_port.we = !read_here;
+            read_port.addr = read_here ? set[SetBits-1:1] : buf_set[SetBits-1:1];
+            idle_port.req = write_here;
+            idle_port.we = 1'b1;
+            idle_port.addr = buf_set[SetBits-1:1];
+            port_case[w][b][ready][fence] = (fence == 0 ? rd_req_open_i[ready] :
+                rd_req_fence_i[ready]) ? read_port : idle_port;
+          end
+        end
+      end
+    end
+  end
+
   // Arrays, two banks per way
   logic rd_bank_q;
   line_t [Ways-1:0] rd_line;
+  line_t [Ways-1:0][Banks-1:0] bank_line;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) rd_bank_q <= 1'b0;
@@ -321,24 +384,26 @@ module sq_uopc
   for (genvar w = 0; w < Ways; w++) begin : g_way
     logic [Banks-1:0][LineBits-1:0] rdata;
     for (genvar b = 0; b < Banks; b++) begin : g_bank
-      logic bank_read;
-      logic bank_write;
-      assign bank_read  = rd_req_i && (rd_bank == 1'(b));
-      assign bank_write = way_write[w] && (buf_bank == 1'(b));
+      port_t port;
+
+      // F2 ready follows the back-end redirect and fence.i is late too, so they pick a port last
+      assign port = port_case[w][b][f2_ready_i][fence_i_i];
+
       sq_sram_sp #(
           .Depth(BankRows),
           .Width(LineBits)
       ) u_line (
           .clk_i  (clk_i),
-          .req_i  (bank_read || bank_write),
-          .we_i   (!bank_read),
-          .addr_i (bank_read ? rd_set[SetBits-1:1] : buf_set[SetBits-1:1]),
+          .req_i  (port.req),
+          .we_i   (port.we),
+          .addr_i (port.addr),
           .wdata_i(fill_line),
           .rdata_o(rdata[b])
       );
     end
     // The bank that was not read drives unknown data
     assign rd_line[w] = line_t'(rdata[rd_bank_q]);
+    assign bank_line[w] = rdata;
   end
 
   // Lookup results, also used by the valid bits
@@ -482,6 +547,8 @@ module sq_uopc
 
   // Only a line for the F1 block's bank needs that block to give up a re-read
   assign fill_waiting_o = buf_valid && (buf_bank == lookup_set[0]);
+  assign fill_waiting_open_o[0] = buf_open[0] && (buf_bank == lookup_set[0]);
+  assign fill_waiting_open_o[1] = buf_open[1] && (buf_bank == lookup_set[0]);
 
   assign use_pend = pend_valid_i &&
       (lookup_block_i.start_pc[VaddrBits-1:PacketBits] == pend_base_i) &&
@@ -495,7 +562,10 @@ module sq_uopc
 
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
-      match[w] = read_q && valid_q[lookup_set][w] && (rd_line[w].tag == lookup_tag);
+      logic [Banks-1:0] tag_equal;
+      for (int b = 0; b < Banks; b++) tag_equal[b] = bank_line[w][b].tag == lookup_tag;
+      // The bank register drives every read bit, so it picks the compared tag last
+      match[w] = read_q && valid_q[lookup_set][w] && tag_equal[rd_bank_q];
     end
     for (int p = 0; p < Pairs; p++) begin
       first[2*p] = match[2*p] && !rd_line[2*p].second &&
@@ -681,8 +751,12 @@ module sq_uopc
   // Fields not needed here
   logic unused_fields;
   assign unused_fields = ^{
-      rd_pc_i[VaddrBits-1:SetTop],
+      rd_pc_i[VaddrBits-1:PacketBits+1],
       rd_pc_i[PacketBits-1:0],
+      rd_pc_case_i[0][VaddrBits-1:SetTop],
+      rd_pc_case_i[0][PacketBits-1:0],
+      rd_pc_case_i[1][VaddrBits-1:SetTop],
+      rd_pc_case_i[1][PacketBits-1:0],
       buf_pc[VaddrBits-1:IcTop],
       buf_pc[0],
       line0.tag,

@@ -63,6 +63,8 @@ module sq_uopc_fill
     output logic buf_stub_o,
     output logic [DecodeWidth-1:0] buf_lanes_o,
     output logic [DecodeWidth-1:0][UopBits-1:0] buf_uop_o,
+    output logic buf_full_o,
+    output logic buf_evict_match_o,
     input logic buf_written_i
 );
 
@@ -293,6 +295,16 @@ module sq_uopc_fill
   end
 
   assign buf_valid_o = buf_valid_q && !buf_cancel;
+  assign buf_full_o = buf_valid_q;
+  assign buf_evict_match_o = evicts(
+      1'b1,
+      evict_set_i,
+      evict_way_i,
+      buf_rec_q.pc[PacketBits+:PlaceBits],
+      buf_rec_q.way,
+      buf_rec_q.pend,
+      buf_rec_q.stub
+  );
   assign buf_second_o = buf_second_q;
   assign buf_has_second_o = buf_rec_q.has_second;
   assign buf_pc_o = buf_rec_q.pc;

@@ -56,6 +56,7 @@ module tb;
   logic [IcWayBits-1:0] evict_way;
   logic fill_blocked;
   logic fill_waiting;
+  logic [1:0] fill_waiting_open;
   logic last_valid;
   sq_ftq_idx_t last_idx;
   logic last_fits;
@@ -69,6 +70,21 @@ module tb;
   sq_fetch_block_t hit_rest;
   logic build;
 
+  // The array ports take the read of the case that F2 ready picks. It alternates every cycle, and
+  // the other case asks for the opposite read of the next packet, so a wrong pick shows up.
+  logic port_ready = 1'b0;
+  logic [1:0] rd_req_case;
+  sq_vaddr_t [1:0] rd_pc_case;
+
+  always @(posedge clk) port_ready <= !port_ready;
+
+  always_comb begin
+    rd_req_case[port_ready] = rd_req;
+    rd_req_case[!port_ready] = !rd_req;
+    rd_pc_case[port_ready] = rd_pc;
+    rd_pc_case[!port_ready] = rd_pc + sq_vaddr_t'(Cfg.FetchBytes);
+  end
+
   sq_uopc #(
       .Cfg(Cfg)
   ) dut (
@@ -77,6 +93,10 @@ module tb;
       .enable_i          (enable),
       .rd_req_i          (rd_req),
       .rd_pc_i           (rd_pc),
+      .f2_ready_i        (port_ready),
+      .rd_req_open_i     (rd_req_case),
+      .rd_req_fence_i    (rd_req_case),
+      .rd_pc_case_i      (rd_pc_case),
       .lookup_block_i    (lookup_block),
       .lookup_ppn_i      (lookup_ppn),
       .pend_valid_i      (pend_valid),
@@ -126,8 +146,10 @@ module tb;
       .evict_valid_i     (evict_valid),
       .evict_set_i       (evict_set),
       .evict_way_i       (evict_way),
+      .evict_open_i      ({2{evict_valid}}),
       .fill_blocked_o    (fill_blocked),
-      .fill_waiting_o    (fill_waiting)
+      .fill_waiting_o    (fill_waiting),
+      .fill_waiting_open_o(fill_waiting_open)
   );
 
   always #5 clk = ~clk;
@@ -427,6 +449,9 @@ module tb;
       checks++;
       if (fill_waiting !== (model_buf && bank_of(model_buf_pc) == bank_of(read_pc)))
         fail($sformatf("%s, cycle %0d: fill waiting %b", what, cycle, fill_waiting));
+      checks++;
+      if (!fence_i && fill_waiting_open !== {2{fill_waiting}})
+        fail($sformatf("%s, cycle %0d: fill waiting cases %b", what, cycle, fill_waiting_open));
       if (cycle > 0) expect_model_hit($sformatf("%s, lookup in cycle %0d", what, cycle), read_pc);
       if (model_go) begin
         written_at = cycle;
