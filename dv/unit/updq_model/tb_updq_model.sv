@@ -289,8 +289,9 @@ module tb;
       // The owner holds its prediction read while an entry is aged
       if (aged) pred_valid = 0;
       #1;
-      sweep_step();
+      // The step first, so that it still sees the last cycle of the sweep as one
       step();
+      sweep_step();
       @(posedge clk);
       #1;
     end
