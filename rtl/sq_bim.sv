@@ -16,8 +16,9 @@ module sq_bim
     input logic rst_ni,
     input logic enable_i,
 
-    // Prediction read (S0) and response (S1)
+    // Prediction read (S0), made when requested and not killed, and response (S1)
     input  logic                             req_valid_i,
+    input  logic                             req_kill_i,
     input  sq_vaddr_t                        req_pc_i,
     output logic                             resp_valid_o,
     output logic      [Cfg.FetchBytes/2-1:0] resp_p_o,
@@ -153,10 +154,13 @@ module sq_bim
 
   // Update queue
   logic pred_read;
+  logic pred_live;
   logic [BankBits-1:0] pred_bank;
   logic [RowBits-1:0] pred_row;
   logic queue_drop;
+  logic [1:0] queue_drop_kill;
   logic [Banks-1:0] issue_valid;
+  logic [1:0][Banks-1:0] issue_valid_kill;
   logic [Banks-1:0] issue_write;
   logic [Banks-1:0][RowBits-1:0] issue_row;
   logic [Banks-1:0][DataBits-1:0] issue_data;
@@ -168,6 +172,7 @@ module sq_bim
   assign pred_bank = req_pc_i[PacketBits+:BankBits];
   assign pred_row  = req_pc_i[PacketBits+BankBits+:RowBits];
   assign pred_read = req_valid_i && enable_i && !sweep;
+  assign pred_live = pred_read && !req_kill_i;
 
   // Holding registers in front of the queue. An update that finds the queue full waits here, and
   // the oldest held update enters the queue ahead of any new one, so a short run of full cycles
@@ -229,7 +234,20 @@ module sq_bim
     hold_q <= hold_d;
   end
 
-  assign drop_o = update_drop;
+  // Drop for either value of the kill. The kill picks last, because the back-end redirect
+  // arrives late.
+  logic [1:0] update_drop_kill;
+
+  always_comb begin
+    for (int unsigned kill = 0; kill < 2; kill++) begin
+      update_drop_kill[kill] = update_send && (sweep ||
+          ((held_any || queue_drop_kill[kill]) &&
+           hold_count_q - HoldCountBits'(held_any && !queue_drop_kill[kill]) ==
+           HoldCountBits'(HoldDepth)));
+    end
+  end
+
+  assign drop_o = req_kill_i ? update_drop_kill[1] : update_drop_kill[0];
 
   // Banks of P and H. A write of H alone leaves P idle.
   bim_row_t [Banks-1:0] rdata;
@@ -254,6 +272,7 @@ module sq_bim
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .pred_valid_i (pred_read),
+      .pred_kill_i  (req_kill_i),
       .pred_bank_i  (pred_bank),
       .pred_row_i   (pred_row),
       .pred_read_o  (bank_pred_read),
@@ -263,7 +282,9 @@ module sq_bim
       .push_row_i   (push_held.row),
       .push_entry_i (DataBits'(push_held.entry)),
       .push_drop_o  (queue_drop),
+      .push_drop_kill_o(queue_drop_kill),
       .issue_valid_o(issue_valid),
+      .issue_valid_kill_o(issue_valid_kill),
       .issue_write_o(issue_write),
       .issue_row_o  (issue_row),
       .issue_entry_o(issue_data),
@@ -369,12 +390,12 @@ module sq_bim
     if (!rst_ni) begin
       resp_valid_q <= 1'b0;
     end else begin
-      resp_valid_q <= pred_read;
+      resp_valid_q <= pred_live;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (pred_read) begin
+    if (pred_live) begin
       resp_bank_q <= pred_bank;
       resp_row_q  <= pred_row[HashBits-1:0];
     end
@@ -385,7 +406,7 @@ module sq_bim
   assign resp_h_o = resp_valid_q ? h_rdata[resp_bank_q] : '0;
 
   logic unused_read;
-  assign unused_read = ^bank_pred_read;
+  assign unused_read = ^{bank_pred_read, issue_valid_kill};
 
   // Writes issued in S0 went to other banks, so the S1 counts are those the row read saw
   for (genvar slot = 0; slot < 2; slot++) begin : g_resp_writes
@@ -411,6 +432,10 @@ module sq_bim
       drop_o |-> sweep || (hold_count_q == HoldCountBits'(HoldDepth) && queue_full))
   else $error("bimodal update dropped with room in the queue or the holding registers");
 
+  a_drop_follows_kill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drop_o == update_drop)
+  else $error("bimodal drop differs from the drop of the kill taken");
+
   a_hold_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       held_any && queue_drop |=> held_any && $stable(
@@ -425,7 +450,16 @@ module sq_bim
 
   a_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {req_valid_i, enable_i, update_i.valid, resp_valid_o, drop_o, busy_o, hold_count_q}
+      {
+        req_valid_i,
+        req_kill_i,
+        enable_i,
+        update_i.valid,
+        resp_valid_o,
+        drop_o,
+        busy_o,
+        hold_count_q
+      }
   ))
   else $error("unknown valid on bimodal ports");
 

@@ -201,6 +201,13 @@ module sq_bpu
   assign alloc_pred_o = ubtb_pred;
   assign s0_fire = alloc_valid_o && alloc_ready_i;
 
+  // Array read request without the back-end redirect, which arrives late and kills the read at the
+  // arrays' last gates
+  logic s0_request;
+
+  assign s0_request = s0_valid_q && !pd_redirect_i.valid && !override_valid && !update_hold &&
+      alloc_ready_i;
+
   always_ff @(posedge clk_i) begin
     if (!s0_valid_q) s0_pc_q <= boot_pc_i;
     else if (redirect_o.valid) s0_pc_q <= redirect_o.target;
@@ -347,7 +354,8 @@ module sq_bpu
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .enable_i    (btb_enable_i),
-      .req_valid_i (s0_fire),
+      .req_valid_i (s0_request),
+      .req_kill_i  (be_redirect_valid_i),
       .req_pc_i    (s0_pc),
       .resp_valid_o(btb_resp_valid),
       .resp_hit_o  (btb_resp_hit),
@@ -365,7 +373,8 @@ module sq_bpu
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .enable_i     (bim_enable_i),
-      .req_valid_i  (s0_fire),
+      .req_valid_i  (s0_request),
+      .req_kill_i   (be_redirect_valid_i),
       .req_pc_i     (s0_pc),
       .resp_valid_o (bim_resp_valid),
       .resp_p_o     (bim_resp_p),
@@ -398,7 +407,8 @@ module sq_bpu
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .enable_i    (tage_enable_i),
-      .req_valid_i (s0_fire),
+      .req_valid_i (s0_request),
+      .req_kill_i  (be_redirect_valid_i),
       .req_pc_i    (s0_pc),
       .req_hist_i  (hist_cur),
       .resp_valid_o(tage_resp_valid),
@@ -435,7 +445,8 @@ module sq_bpu
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .enable_i     (sc_enable_i),
-      .req_valid_i  (s0_fire),
+      .req_valid_i  (s0_request),
+      .req_kill_i   (be_redirect_valid_i),
       .req_pc_i     (s0_pc),
       .req_hist_i   (hist_cur),
       .resp_valid_o (sc_resp_valid),
@@ -454,7 +465,8 @@ module sq_bpu
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .enable_i     (ind_enable_i),
-      .req_valid_i  (s0_fire),
+      .req_valid_i  (s0_request),
+      .req_kill_i   (be_redirect_valid_i),
       .req_pc_i     (s0_pc),
       .req_hist_i   (hist_cur),
       .resp_valid_o (ind_resp_valid),
@@ -1005,6 +1017,11 @@ module sq_bpu
       {s0_bits, s0_act.op, hist_cur.ptr, ras_cur.ptr, ras_cur.depth}
   ))
   else $error("sq_bpu: unknown history or return-stack input");
+
+  a_request_split :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s0_fire == (s0_request && !be_redirect_valid_i))
+  else $error("sq_bpu: array request and kill differ from the S0 fire");
 
   a_hold_for_aged :
   assert property (@(posedge clk_i) disable iff (!rst_ni) update_hold |-> !s0_fire)

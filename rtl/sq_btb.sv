@@ -13,8 +13,9 @@ module sq_btb
     input logic rst_ni,
     input logic enable_i,
 
-    // Prediction read (S0) and response (S1)
+    // Prediction read (S0), made when requested and not killed, and response (S1)
     input  logic                req_valid_i,
+    input  logic                req_kill_i,
     input  sq_vaddr_t           req_pc_i,
     output logic                resp_valid_o,
     output logic                resp_hit_o,
@@ -125,12 +126,15 @@ module sq_btb
 
   // Update queue and banks, one SRAM per way
   logic pred_read;
+  logic pred_live;
   logic [BankBits-1:0] pred_bank;
   logic [RowBits-1:0] pred_row;
   logic queue_drop;
+  logic [1:0] queue_drop_kill;
   logic [Banks-1:0] bank_pred_read;
   btb_set_t [Banks-1:0] bank_rdata;
   logic [Banks-1:0] issue_valid;
+  logic [1:0][Banks-1:0] issue_valid_kill;
   logic [Banks-1:0] issue_write;
   logic [Banks-1:0][RowBits-1:0] issue_row;
   btb_write_t [Banks-1:0] issue_data;
@@ -144,6 +148,7 @@ module sq_btb
   assign pred_bank = req_pc_i[PacketBits+:BankBits];
   assign pred_row  = req_pc_i[PacketBits+BankBits+:RowBits];
   assign pred_read = req_valid_i && enable_i && !sweep;
+  assign pred_live = pred_read && !req_kill_i;
 
   // A write goes to its own way only
   for (genvar bank = 0; bank < Banks; bank++) begin : g_write
@@ -164,6 +169,7 @@ module sq_btb
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .pred_valid_i (pred_read),
+      .pred_kill_i  (req_kill_i),
       .pred_bank_i  (pred_bank),
       .pred_row_i   (pred_row),
       .pred_read_o  (bank_pred_read),
@@ -173,7 +179,9 @@ module sq_btb
       .push_row_i   (update_i.pc[PacketBits+BankBits+:RowBits]),
       .push_entry_i (update_write),
       .push_drop_o  (queue_drop),
+      .push_drop_kill_o(queue_drop_kill),
       .issue_valid_o(issue_valid),
+      .issue_valid_kill_o(issue_valid_kill),
       .issue_write_o(issue_write),
       .issue_row_o  (issue_row),
       .issue_entry_o(issue_data),
@@ -229,12 +237,12 @@ module sq_btb
     if (!rst_ni) begin
       resp_valid_q <= 1'b0;
     end else begin
-      resp_valid_q <= pred_read;
+      resp_valid_q <= pred_live;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (pred_read) begin
+    if (pred_live) begin
       resp_bank_q  <= pred_bank;
       resp_tag_q   <= fold_tag(req_pc_i);
       resp_start_q <= sq_hw_t'(req_pc_i[PacketBits-1:1]);
@@ -285,7 +293,10 @@ module sq_btb
   assign resp_way_o   = resp_hit_o ? hit_way : '0;
 
   logic unused_queue;
-  assign unused_queue = ^{bank_pred_read, issue_valid, issue_write, issue_row, queue_count};
+  assign unused_queue = ^{
+      bank_pred_read, issue_valid, issue_valid_kill, issue_write, issue_row, queue_count,
+      queue_drop_kill
+  };
 
   // Assertions
   a_read_data_owner :
@@ -302,7 +313,7 @@ module sq_btb
 
   a_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {req_valid_i, enable_i, update_i.valid, resp_valid_o, resp_hit_o, drop_o, busy_o}
+      {req_valid_i, req_kill_i, enable_i, update_i.valid, resp_valid_o, resp_hit_o, drop_o, busy_o}
   ))
   else $error("unknown valid on BTB ports");
 

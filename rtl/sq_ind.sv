@@ -14,8 +14,9 @@ module sq_ind
     input logic rst_ni,
     input logic enable_i,
 
-    // Prediction read (S0) and response (S1)
+    // Prediction read (S0), made when requested and not killed, and response (S1)
     input  logic         req_valid_i,
+    input  logic         req_kill_i,
     input  sq_vaddr_t    req_pc_i,
     input  sq_hist_cp_t  req_hist_i,
     output logic         resp_valid_o,
@@ -141,12 +142,15 @@ module sq_ind
   logic [Slots-1:0][IndTables-1:0] slot_owner_d;
   logic [Slots-1:0][TargetBits-1:0] slot_target_q;
   logic [IndTables-1:0][Slots-1:0] slot_done;
+  logic [IndTables-1:0][1:0][Slots-1:0] slot_done_kill;
   logic [SlotBits-1:0] slot_free;
   logic slot_found;
   logic slot_needed;
   logic slot_drop;
   logic [IndTables-1:0] push_valid;
   logic [IndTables-1:0] table_drop;
+  logic [IndTables-1:0][1:0] table_drop_kill;
+  logic [1:0][Slots-1:0][IndTables-1:0] slot_owner_kill;
 
   always_comb begin
     slot_free  = '0;
@@ -163,18 +167,24 @@ module sq_ind
   assign slot_drop   = slot_needed && !slot_found;
   assign push_valid  = write_valid & ~(write_target &{IndTables{!slot_found}});
 
+  // Owners for either value of the kill
   always_comb begin
-    for (int unsigned slot = 0; slot < Slots; slot++) begin
-      for (int unsigned table_index = 0; table_index < IndTables; table_index++) begin
-        slot_owner_d[slot][table_index] = slot_owner_q[slot][table_index] &&
-            !slot_done[table_index][slot];
-        if (slot_found && slot_free == SlotBits'(slot) && push_valid[table_index] &&
-            write_target[table_index] && !table_drop[table_index]) begin
-          slot_owner_d[slot][table_index] = 1'b1;
+    for (int unsigned kill = 0; kill < 2; kill++) begin
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
+        for (int unsigned table_index = 0; table_index < IndTables; table_index++) begin
+          slot_owner_kill[kill][slot][table_index] = slot_owner_q[slot][table_index] &&
+              !slot_done_kill[table_index][kill][slot];
+          if (slot_found && slot_free == SlotBits'(slot) && push_valid[table_index] &&
+              write_target[table_index] && !table_drop_kill[table_index][kill]) begin
+            slot_owner_kill[kill][slot][table_index] = 1'b1;
+          end
         end
       end
     end
   end
+
+  // Late kill last, because the back-end redirect arrives late
+  assign slot_owner_d = req_kill_i ? slot_owner_kill[1] : slot_owner_kill[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -215,6 +225,7 @@ module sq_ind
         .clk_i              (clk_i),
         .rst_ni             (rst_ni),
         .req_valid_i        (req_go),
+        .req_kill_i         (req_kill_i),
         .req_index_i        (req_hash.index),
         .req_tag_i          (req_hash.tag),
         .resp_read_o        (table_read[table_index]),
@@ -229,14 +240,28 @@ module sq_ind
         .push_ctr_i         (write_ctr[table_index]),
         .push_slot_i        (slot_free),
         .push_drop_o        (table_drop[table_index]),
+        .push_drop_kill_o   (table_drop_kill[table_index]),
         .slot_target_i      (slot_target_q),
         .slot_done_o        (slot_done[table_index]),
+        .slot_done_kill_o   (slot_done_kill[table_index]),
         .busy_o             (table_busy[table_index]),
         .aged_o             (table_aged[table_index])
     );
   end
 
-  assign drop_o = |table_drop || slot_drop;
+  // Late kill last, because the back-end redirect arrives late
+  logic [1:0] drop_kill;
+
+  always_comb begin
+    for (int unsigned kill = 0; kill < 2; kill++) begin
+      drop_kill[kill] = slot_drop;
+      for (int unsigned table_index = 0; table_index < IndTables; table_index++) begin
+        drop_kill[kill] = drop_kill[kill] || table_drop_kill[table_index][kill];
+      end
+    end
+  end
+
+  assign drop_o = req_kill_i ? drop_kill[1] : drop_kill[0];
   assign aged_o = |table_aged;
 
   // S1 provider: the longest table that hits
@@ -246,7 +271,7 @@ module sq_ind
     if (!rst_ni) begin
       resp_valid_q <= 1'b0;
     end else begin
-      resp_valid_q <= req_go;
+      resp_valid_q <= req_go && !req_kill_i;
     end
   end
 
@@ -302,6 +327,10 @@ module sq_ind
     end
   end
 
+  a_drop_follows_kill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drop_o == (|table_drop || slot_drop))
+  else $error("indirect drop differs from the drop of the kill taken");
+
   a_slot_done_owned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (slot_done_by_slot & ~slot_owner_q) == '0)
   else $error("indirect target slot written by a table that does not own it");
@@ -315,6 +344,7 @@ module sq_ind
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {
         req_valid_i,
+        req_kill_i,
         enable_i,
         update_i.valid,
         resp_valid_o,

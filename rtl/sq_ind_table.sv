@@ -16,8 +16,9 @@ module sq_ind_table
     input logic clk_i,
     input logic rst_ni,
 
-    // Prediction read (S0)
+    // Prediction read (S0), made when requested and not killed
     input logic                  req_valid_i,
+    input logic                  req_kill_i,
     input logic [ IndexBits-1:0] req_index_i,
     input logic [IndTagBits-1:0] req_tag_i,
 
@@ -36,10 +37,13 @@ module sq_ind_table
     input  logic [IndCtrBits-1:0] push_ctr_i,
     input  logic [  SlotBits-1:0] push_slot_i,
     output logic                  push_drop_o,
+    output logic [           1:0] push_drop_kill_o,
 
-    // Shared target store, and the slots whose target this table wrote in this cycle
+    // Shared target store, and the slots whose target this table wrote in this cycle, also for
+    // either value of the kill
     input  logic [Slots-1:0][TargetBits-1:0] slot_target_i,
     output logic [Slots-1:0]                 slot_done_o,
+    output logic [      1:0][     Slots-1:0] slot_done_kill_o,
 
     output logic busy_o,
     output logic aged_o
@@ -80,6 +84,7 @@ module sq_ind_table
   logic [Banks-1:0] bank_pred_read;
   ind_row_t [Banks-1:0] rdata;
   logic [Banks-1:0] issue_valid;
+  logic [1:0][Banks-1:0] issue_valid_kill;
   logic [Banks-1:0] issue_write;
   logic [Banks-1:0][RowBits-1:0] issue_row;
   entry_write_t [Banks-1:0] issue_data;
@@ -90,6 +95,7 @@ module sq_ind_table
   logic [$clog2(Cfg.UpdQueueDepth+1)-1:0] queue_count;
   logic sweep;
   logic [Banks-1:0][Slots-1:0] bank_slot_done;
+  logic [1:0][Banks-1:0][Slots-1:0] bank_slot_done_kill;
 
   assign pred_bank = req_index_i[BankBits-1:0];
 
@@ -109,6 +115,10 @@ module sq_ind_table
 
     assign bank_slot_done[bank] = (!sweep && issue_valid[bank] && issue_data[bank].target_write) ?
         Slots'(1) << issue_data[bank].slot : '0;
+    for (genvar kill = 0; kill < 2; kill++) begin : g_kill
+      assign bank_slot_done_kill[kill][bank] = (!sweep && issue_valid_kill[kill][bank] &&
+          issue_data[bank].target_write) ? Slots'(1) << issue_data[bank].slot : '0;
+    end
   end
 
   sq_pred_array #(
@@ -123,6 +133,7 @@ module sq_ind_table
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .pred_valid_i (req_valid_i),
+      .pred_kill_i  (req_kill_i),
       .pred_bank_i  (pred_bank),
       .pred_row_i   (req_index_i[IndexBits-1:BankBits]),
       .pred_read_o  (bank_pred_read),
@@ -132,7 +143,9 @@ module sq_ind_table
       .push_row_i   (push_index_i[IndexBits-1:BankBits]),
       .push_entry_i (push_write),
       .push_drop_o  (push_drop_o),
+      .push_drop_kill_o(push_drop_kill_o),
       .issue_valid_o(issue_valid),
+      .issue_valid_kill_o(issue_valid_kill),
       .issue_write_o(issue_write),
       .issue_row_o  (issue_row),
       .issue_entry_o(issue_data),
@@ -151,8 +164,12 @@ module sq_ind_table
   // Target slots released
   always_comb begin
     slot_done_o = '0;
+    slot_done_kill_o = '0;
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       slot_done_o = slot_done_o | bank_slot_done[bank];
+      for (int unsigned kill = 0; kill < 2; kill++) begin
+        slot_done_kill_o[kill] = slot_done_kill_o[kill] | bank_slot_done_kill[kill][bank];
+      end
     end
   end
 
@@ -160,20 +177,26 @@ module sq_ind_table
   logic read_q;
   logic [BankBits-1:0] bank_q;
   logic [IndTagBits-1:0] tag_q;
+  logic [BankBits-1:0] bank_d;
+  logic [IndTagBits-1:0] tag_d;
   tag_word_t read_word;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_q <= 1'b0;
     end else begin
-      read_q <= req_valid_i;
+      read_q <= req_valid_i && !req_kill_i;
     end
   end
 
+  // Late kill last, because the back-end redirect arrives late
+  assign bank_d = req_valid_i ? pred_bank : bank_q;
+  assign tag_d  = req_valid_i ? req_tag_i : tag_q;
+
   always_ff @(posedge clk_i) begin
-    if (req_valid_i) begin
-      bank_q <= pred_bank;
-      tag_q  <= req_tag_i;
+    if (!req_kill_i) begin
+      bank_q <= bank_d;
+      tag_q  <= tag_d;
     end
   end
 
@@ -199,7 +222,7 @@ module sq_ind_table
 
   a_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {req_valid_i, push_valid_i, push_drop_o, busy_o, resp_read_o}
+      {req_valid_i, req_kill_i, push_valid_i, push_drop_o, busy_o, resp_read_o}
   ))
   else $error("unknown control on indirect table ports");
 

@@ -2,7 +2,9 @@
 // Every bank is one row of single-port SRAMs (the lanes of the row) on a shared address. In a cycle
 // a bank serves the reset sweep, else the update that the queue issues to it, else the prediction
 // read, and the queue never issues to the bank that the prediction reads. A read or the sweep
-// takes every lane, and an issued write takes only the lanes that the table asks for.
+// takes every lane, and an issued write takes only the lanes that the table asks for. The read
+// comes as an early request and a late kill, and every bank builds its address and requests for
+// both values of the kill, so that the kill only picks between them.
 module sq_pred_array
   import sq_pkg::*;
 #(
@@ -22,8 +24,10 @@ module sq_pred_array
     input logic clk_i,
     input logic rst_ni,
 
-    // Prediction read (S0), never during the sweep, and the rows read (S1)
+    // Prediction read (S0), made when requested and not killed, never during the sweep, and the
+    // rows read (S1)
     input  logic                pred_valid_i,
+    input  logic                pred_kill_i,
     input  logic [BankBits-1:0] pred_bank_i,
     input  logic [ RowBits-1:0] pred_row_i,
     output logic [   Banks-1:0] pred_read_o,
@@ -35,9 +39,11 @@ module sq_pred_array
     input  logic   [ RowBits-1:0] push_row_i,
     input  entry_t                push_entry_i,
     output logic                  push_drop_o,
+    output logic   [         1:0] push_drop_kill_o,
 
-    // Issued update, and the row and lanes that it writes
+    // Issued update, also for either value of the kill, and the row and lanes that it writes
     output logic   [Banks-1:0]              issue_valid_o,
+    output logic   [    1:0][Banks-1:0]     issue_valid_kill_o,
     output logic   [Banks-1:0]              issue_write_o,
     output logic   [Banks-1:0][RowBits-1:0] issue_row_o,
     output entry_t [Banks-1:0]              issue_entry_o,
@@ -95,10 +101,13 @@ module sq_pred_array
       .push_row_i   (push_row_i),
       .push_data_i  (push_entry_i),
       .push_drop_o  (push_drop_o),
+      .push_drop_kill_o(push_drop_kill_o),
       .pred_valid_i (pred_valid_i),
+      .pred_kill_i  (pred_kill_i),
       .pred_bank_i  (pred_bank_i),
       .aged_o       (aged_o),
       .issue_valid_o(issue_valid_o),
+      .issue_valid_kill_o(issue_valid_kill_o),
       .issue_write_o(issue_write_o),
       .issue_row_o  (issue_row_o),
       .issue_data_o (issue_entry_o),
@@ -112,22 +121,38 @@ module sq_pred_array
 
   // Banks
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+    logic pred_bank;
+    logic [1:0][RowBits-1:0] addr_kill;
+    logic [1:0] write_kill;
     logic [RowBits-1:0] addr;
     logic write;
     logic [RowWidth-1:0] wdata;
     logic [RowWidth-1:0] rdata;
 
-    assign pred_read_o[bank] = pred_valid_i && pred_bank_i == BankBits'(bank);
-    assign addr = sweep_o ? sweep_row : (issue_valid_o[bank] ? issue_row_o[bank] : pred_row_i);
-    assign write = sweep_o || (issue_valid_o[bank] && issue_write_o[bank]);
+    assign pred_bank = pred_valid_i && pred_bank_i == BankBits'(bank);
+    assign pred_read_o[bank] = pred_bank && !pred_kill_i;
+
+    for (genvar kill = 0; kill < 2; kill++) begin : g_kill
+      assign addr_kill[kill] = sweep_o ? sweep_row :
+          (issue_valid_kill_o[kill][bank] ? issue_row_o[bank] : pred_row_i);
+      assign write_kill[kill] = sweep_o || (issue_valid_kill_o[kill][bank] && issue_write_o[bank]);
+    end
+
+    // Late kill last, because the back-end redirect arrives late
+    assign addr = pred_kill_i ? addr_kill[1] : addr_kill[0];
+    assign write = pred_kill_i ? write_kill[1] : write_kill[0];
     assign wdata = sweep_o ? '0 : write_row_i[bank];
 
     for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
       localparam int unsigned Lsb = lane_lsb(lane);
+      logic [1:0] req_kill;
       logic req;
 
-      assign req = sweep_o || pred_read_o[bank] ||
-          (issue_valid_o[bank] && (!issue_write_o[bank] || write_lanes_i[bank][lane]));
+      assign req_kill[0] = sweep_o || pred_bank ||
+          (issue_valid_kill_o[0][bank] && (!issue_write_o[bank] || write_lanes_i[bank][lane]));
+      assign req_kill[1] = sweep_o ||
+          (issue_valid_kill_o[1][bank] && (!issue_write_o[bank] || write_lanes_i[bank][lane]));
+      assign req = pred_kill_i ? req_kill[1] : req_kill[0];
 
       sq_sram_sp #(
           .Depth(Rows),

@@ -6,7 +6,9 @@
 // redirect, where the aged entry may yield its bank to the prediction and wait for the next cycle
 // without a read. With Rmw set an entry reads its row, takes the modified row from the array in
 // the next cycle and writes it later. After reset the queue walks every row once for the clearing
-// sweep of the array, and drops the updates that arrive meanwhile.
+// sweep of the array, and drops the updates that arrive meanwhile. The prediction read comes as an
+// early request and a late kill, and the queue builds its next state for both values of the kill
+// and lets the kill pick.
 module sq_pred_updq
   import sq_pkg::*;
 #(
@@ -27,14 +29,18 @@ module sq_pred_updq
     input  logic [ RowBits-1:0] push_row_i,
     input  logic [DataBits-1:0] push_data_i,
     output logic                push_drop_o,
+    output logic [         1:0] push_drop_kill_o,
 
-    // Prediction read, made while aged_o is set only when one of the two cycles before had none
+    // Prediction read, made when requested and not killed, and while aged_o is set only when one
+    // of the two cycles before had none
     input  logic                pred_valid_i,
+    input  logic                pred_kill_i,
     input  logic [BankBits-1:0] pred_bank_i,
     output logic                aged_o,
 
-    // Array access, one per bank
+    // Array access, one per bank, and the issue for either value of the kill
     output logic [Banks-1:0]               issue_valid_o,
+    output logic [    1:0][   Banks-1:0]   issue_valid_kill_o,
     output logic [Banks-1:0]               issue_write_o,
     output logic [Banks-1:0][ RowBits-1:0] issue_row_o,
     output logic [Banks-1:0][DataBits-1:0] issue_data_o,
@@ -92,10 +98,19 @@ module sq_pred_updq
 
   logic [Depth-1:0] picked;
   logic [Depth-1:0] remove;
-  logic [Depth-1:0] open_slots;
   logic [Depth-1:0] fill_slot;
-  logic [Depth-1:0] push_slot;
-  logic push_accept;
+
+  // The same, for either value of the kill
+  logic [1:0][Depth-1:0] picked_kill;
+  logic [1:0][Depth-1:0] remove_kill;
+  logic [1:0][Depth-1:0] open_kill;
+  logic [1:0][Depth-1:0] fill_kill;
+  logic [1:0][Depth-1:0] push_slot_kill;
+  logic [1:0] push_accept_kill;
+
+  logic pred_read;
+
+  assign pred_read = pred_valid_i && !pred_kill_i;
 
   // Age matrix. One flop per pair of slots says whether the lower slot holds the older entry, and
   // older[slot][other] is set when the entry in other is older than the one in slot. The pairs of a
@@ -106,11 +121,20 @@ module sq_pred_updq
   for (genvar first = 0; first < Depth; first++) begin : g_age
     for (genvar second = first + 1; second < Depth; second++) begin : g_pair
       logic first_older_q;
+      logic [1:0] first_older_kill;
 
+      always_comb begin
+        for (int unsigned kill = 0; kill < 2; kill++) begin
+          first_older_kill[kill] = first_older_q;
+          if (push_slot_kill[kill][second]) first_older_kill[kill] = 1'b1;
+          else if (push_slot_kill[kill][first]) first_older_kill[kill] = 1'b0;
+        end
+      end
+
+      // Late kill last, because the back-end redirect arrives late
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) first_older_q <= 1'b0;
-        else if (push_slot[second]) first_older_q <= 1'b1;
-        else if (push_slot[first]) first_older_q <= 1'b0;
+        else first_older_q <= pred_kill_i ? first_older_kill[1] : first_older_kill[0];
       end
 
       assign older[second][first] = first_older_q;
@@ -150,11 +174,13 @@ module sq_pred_updq
   logic [Banks-1:0][Depth-1:0] bank_aged;
   logic [Banks-1:0][Depth-1:0] bank_ready;
   logic [Banks-1:0][Depth-1:0] cand;
+  logic [Banks-1:0] pred_banks;
   logic [Banks-1:0] pred_reads;
 
   always_comb begin
     for (int unsigned bank = 0; bank < Banks; bank++) begin
-      pred_reads[bank] = pred_valid_i && pred_bank_i == BankBits'(bank);
+      pred_banks[bank] = pred_valid_i && pred_bank_i == BankBits'(bank);
+      pred_reads[bank] = pred_banks[bank] && !pred_kill_i;
       for (int unsigned slot = 0; slot < Depth; slot++) begin
         bank_aged[bank][slot]  = aged[slot] && bank_q[slot] == BankBits'(bank);
         bank_ready[bank][slot] = ready[slot] && bank_q[slot] == BankBits'(bank);
@@ -168,7 +194,10 @@ module sq_pred_updq
   // Array ports
   always_comb begin
     for (int unsigned bank = 0; bank < Banks; bank++) begin
-      issue_valid_o[bank] = cand[bank] != '0 && !pred_reads[bank];
+      issue_valid_kill_o[0][bank] = cand[bank] != '0 && !pred_banks[bank];
+      issue_valid_kill_o[1][bank] = cand[bank] != '0;
+      // Late kill last, because the back-end redirect arrives late
+      issue_valid_o[bank] = pred_kill_i ? issue_valid_kill_o[1][bank] : issue_valid_kill_o[0][bank];
       issue_write_o[bank] = !Rmw;
       issue_row_o[bank]   = '0;
       issue_data_o[bank]  = '0;
@@ -196,45 +225,68 @@ module sq_pred_updq
     end
   end
 
-  // Picks of this cycle. Each slot compares the prediction's bank with its own, so the late hash
-  // gates one bit per slot and nothing moves between slots.
+  // Picks of this cycle, with a live read and with a killed one. Each slot compares the
+  // prediction's bank with its own, so the late hash gates one bit per slot and nothing moves
+  // between slots.
   always_comb begin
     for (int unsigned slot = 0; slot < Depth; slot++) begin
-      picked[slot] = 1'b0;
+      picked_kill[1][slot] = 1'b0;
       for (int unsigned bank = 0; bank < Banks; bank++) begin
-        if (cand[bank][slot]) picked[slot] = 1'b1;
+        if (cand[bank][slot]) picked_kill[1][slot] = 1'b1;
       end
-      picked[slot] = picked[slot] && !(pred_valid_i && pred_bank_i == bank_q[slot]);
-      remove[slot] = picked[slot] && (!Rmw || state_q[slot] == StateWrite);
+      picked_kill[0][slot] = picked_kill[1][slot] && !(pred_valid_i && pred_bank_i == bank_q[slot]);
+      for (int unsigned kill = 0; kill < 2; kill++) begin
+        remove_kill[kill][slot] = picked_kill[kill][slot] && (!Rmw || state_q[slot] == StateWrite);
+      end
     end
   end
 
   // Push into the lowest free slot, or into a slot that retires in this cycle
-  assign open_slots  = ~valid_q | remove;
-  assign push_accept = push_valid_i && !sweep_q && open_slots != '0;
-  assign fill_slot   = open_slots & ~(open_slots - 1'b1);
-  assign push_slot   = push_accept ? fill_slot : '0;
-  assign push_drop_o = push_valid_i && !push_accept;
+  for (genvar kill = 0; kill < 2; kill++) begin : g_kill
+    assign open_kill[kill] = ~valid_q | remove_kill[kill];
+    assign push_accept_kill[kill] = push_valid_i && !sweep_q && open_kill[kill] != '0;
+    assign fill_kill[kill] = open_kill[kill] & ~(open_kill[kill] - 1'b1);
+    assign push_slot_kill[kill] = push_accept_kill[kill] ? fill_kill[kill] : '0;
+    assign push_drop_kill_o[kill] = push_valid_i && !push_accept_kill[kill];
+  end
 
-  // Next state. The wait runs on through the read, so a read-modify-write that was aged at its
-  // read is aged again at its write.
+  // Next state for either value of the kill. The wait runs on through the read, so a
+  // read-modify-write that was aged at its read is aged again at its write.
+  logic [1:0][Depth-1:0] valid_kill;
+  entry_state_e [1:0][Depth-1:0] state_kill;
+  logic [1:0][Depth-1:0][WaitBits-1:0] wait_kill;
+
   always_comb begin
-    for (int unsigned slot = 0; slot < Depth; slot++) begin
-      valid_d[slot] = valid_q[slot] && !remove[slot];
-      state_d[slot] = state_q[slot];
-      wait_d[slot]  = wait_q[slot];
-      if (picked[slot] && !remove[slot]) state_d[slot] = StateReading;
-      else if (reading[slot]) state_d[slot] = StateWrite;
-      if (valid_q[slot] && wait_q[slot] != WaitBits'(MaxWait)) begin
-        wait_d[slot] = wait_q[slot] + 1'b1;
-      end
-      if (push_slot[slot]) begin
-        valid_d[slot] = 1'b1;
-        state_d[slot] = Rmw ? StateRead : StateWrite;
-        wait_d[slot]  = '0;
+    for (int unsigned kill = 0; kill < 2; kill++) begin
+      for (int unsigned slot = 0; slot < Depth; slot++) begin
+        valid_kill[kill][slot] = valid_q[slot] && !remove_kill[kill][slot];
+        state_kill[kill][slot] = state_q[slot];
+        wait_kill[kill][slot]  = wait_q[slot];
+        if (picked_kill[kill][slot] && !remove_kill[kill][slot]) begin
+          state_kill[kill][slot] = StateReading;
+        end else if (reading[slot]) begin
+          state_kill[kill][slot] = StateWrite;
+        end
+        if (valid_q[slot] && wait_q[slot] != WaitBits'(MaxWait)) begin
+          wait_kill[kill][slot] = wait_q[slot] + 1'b1;
+        end
+        if (push_slot_kill[kill][slot]) begin
+          valid_kill[kill][slot] = 1'b1;
+          state_kill[kill][slot] = Rmw ? StateRead : StateWrite;
+          wait_kill[kill][slot]  = '0;
+        end
       end
     end
   end
+
+  // The back-end redirect arrives late, so its kill only picks between the two results
+  assign picked      = pred_kill_i ? picked_kill[1] : picked_kill[0];
+  assign remove      = pred_kill_i ? remove_kill[1] : remove_kill[0];
+  assign fill_slot   = pred_kill_i ? fill_kill[1] : fill_kill[0];
+  assign push_drop_o = pred_kill_i ? push_drop_kill_o[1] : push_drop_kill_o[0];
+  assign valid_d     = pred_kill_i ? valid_kill[1] : valid_kill[0];
+  assign state_d     = pred_kill_i ? state_kill[1] : state_kill[0];
+  assign wait_d      = pred_kill_i ? wait_kill[1] : wait_kill[0];
 
   always_comb begin
     count_o = '0;
@@ -282,7 +334,7 @@ module sq_pred_updq
       pred_prev_q <= 1'b0;
       read_q <= '0;
     end else begin
-      pred_q <= pred_valid_i;
+      pred_q <= pred_read;
       pred_prev_q <= pred_q;
       read_q <= issue_valid_o & ~issue_write_o;
     end
@@ -372,12 +424,12 @@ module sq_pred_updq
   // makes no prediction read. So an aged entry yields its bank at most twice in a row.
   a_pred_meets_aged_after_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(pred_valid_i && aged_o && pred_q && pred_prev_q))
+      !(pred_read && aged_o && pred_q && pred_prev_q))
   else $error("prediction read made while an update is aged, after two cycles with a read");
 
   a_pred_bank_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !pred_valid_i || !issue_valid_o[pred_bank_i])
+      !pred_read || !issue_valid_o[pred_bank_i])
   else $error("update issued on the prediction's bank");
 
   a_aged_issues :
@@ -420,7 +472,7 @@ module sq_pred_updq
 `ifndef FORMAL
   a_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {valid_q, push_valid_i, pred_valid_i, issue_valid_o, rmw_valid_o, push_drop_o}
+      {valid_q, push_valid_i, pred_valid_i, pred_kill_i, issue_valid_o, rmw_valid_o, push_drop_o}
   ))
   else $error("unknown valid in update queue");
 `endif

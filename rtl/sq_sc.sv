@@ -14,6 +14,7 @@ module sq_sc
 
     // Prediction read (S0) and response (S1)
     input  logic                                  req_valid_i,
+    input  logic                                  req_kill_i,
     input  sq_vaddr_t                             req_pc_i,
     input  sq_hist_cp_t                           req_hist_i,
     output logic                                  resp_valid_o,
@@ -93,6 +94,7 @@ module sq_sc
   logic [1:0] slot_trains;
   logic [1:0] counters_train;
   logic [Tables-1:0] table_drop;
+  logic [Tables-1:0][1:0] table_drop_kill;
   logic [Tables-1:0] table_sweep;
   logic [Tables-1:0] table_aged;
 
@@ -117,6 +119,7 @@ module sq_sc
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .req_valid_i (req_read),
+        .req_kill_i  (req_kill_i),
         .req_bank_i  (pred_place.bank[tbl]),
         .req_row_i   (pred_place.row[tbl]),
         .resp_valid_o(table_valid[tbl]),
@@ -128,6 +131,7 @@ module sq_sc
         .upd_column_i(change_column[tbl]),
         .upd_taken_i (update_i.br_taken),
         .upd_drop_o  (table_drop[tbl]),
+        .upd_drop_kill_o(table_drop_kill[tbl]),
         .sweep_o     (table_sweep[tbl]),
         .aged_o      (table_aged[tbl])
     );
@@ -136,14 +140,21 @@ module sq_sc
   assign busy_o = |table_sweep;
   assign aged_o = |table_aged;
 
-  // Drops are reported a cycle late, as TAGE reports its own
+  // Drops are reported a cycle late, as TAGE reports its own. The late kill picks last, because
+  // the back-end redirect arrives late.
   logic drop_q;
+  logic [1:0] drop_kill;
+
+  always_comb begin
+    drop_kill = '0;
+    for (int unsigned tbl = 0; tbl < Tables; tbl++) drop_kill = drop_kill | table_drop_kill[tbl];
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drop_q <= 1'b0;
     end else begin
-      drop_q <= |table_drop;
+      drop_q <= req_kill_i ? drop_kill[1] : drop_kill[0];
     end
   end
 
@@ -151,9 +162,13 @@ module sq_sc
 
   // S1 half select of the history tables
   logic [ScTables-1:0] resp_half_q;
+  logic [ScTables-1:0] resp_half;
+
+  // Late kill last, because the back-end redirect arrives late
+  assign resp_half = (req_read && !busy_o) ? pred_place.half : resp_half_q;
 
   always_ff @(posedge clk_i) begin
-    if (req_read && !busy_o) resp_half_q <= pred_place.half;
+    if (!req_kill_i) resp_half_q <= resp_half;
   end
 
   assign resp_valid_o = table_valid[BiasTable];
@@ -350,12 +365,13 @@ module sq_sc
   else $error("corrector tables out of step in the reset sweep");
 
   a_read_answers :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_read && !busy_o |=> resp_valid_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_read && !req_kill_i && !busy_o |=> resp_valid_o)
   else $error("corrector read without a response in the next cycle");
 
   a_answer_from_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) resp_valid_o |-> $past(
-      req_read && !busy_o
+      req_read && !req_kill_i && !busy_o
   ))
   else $error("corrector response without a read");
 
@@ -405,10 +421,16 @@ module sq_sc
   ))
   else $error("unknown corrector response");
 
+  a_drop_follows_kill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (table_drop != '0) == drop_kill[req_kill_i])
+  else $error("corrector drop differs from the drop of the kill taken");
+
   a_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {
         req_valid_i,
+        req_kill_i,
         enable_i,
         update_i.valid,
         resp_valid_o,

@@ -12,8 +12,10 @@ module sq_sc_table
     input logic clk_i,
     input logic rst_ni,
 
-    // Prediction read (S0) and row (S1), counters as [slot][column]
+    // Prediction read (S0), made when requested and not killed, and row (S1), counters as
+    // [slot][column]
     input  logic                                    req_valid_i,
+    input  logic                                    req_kill_i,
     input  logic [BankBits-1:0]                     req_bank_i,
     input  logic [ RowBits-1:0]                     req_row_i,
     output logic                                    resp_valid_o,
@@ -27,6 +29,7 @@ module sq_sc_table
     input  logic [         1:0] upd_column_i,
     input  logic [         1:0] upd_taken_i,
     output logic                upd_drop_o,
+    output logic [         1:0] upd_drop_kill_o,
 
     // Reset sweep and aged update
     output logic sweep_o,
@@ -55,7 +58,9 @@ module sq_sc_table
   logic pred_read;
   sc_change_t upd_change;
   logic push_drop;
+  logic [1:0] push_drop_kill;
   logic [Banks-1:0] issue_valid;
+  logic [1:0][Banks-1:0] issue_valid_kill;
   logic [Banks-1:0] issue_write;
   logic [Banks-1:0][RowBits-1:0] issue_row;
   logic [Banks-1:0][DataBits-1:0] issue_data;
@@ -69,6 +74,7 @@ module sq_sc_table
   assign pred_read = req_valid_i && !sweep;
   assign sweep_o = sweep;
   assign upd_drop_o = upd_valid_i && push_drop;
+  assign upd_drop_kill_o = {upd_valid_i && push_drop_kill[1], upd_valid_i && push_drop_kill[0]};
 
   always_comb begin
     upd_change.train  = upd_train_i;
@@ -85,6 +91,7 @@ module sq_sc_table
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .pred_valid_i (pred_read),
+      .pred_kill_i  (req_kill_i),
       .pred_bank_i  (req_bank_i),
       .pred_row_i   (req_row_i),
       .pred_read_o  (bank_pred_read),
@@ -94,7 +101,9 @@ module sq_sc_table
       .push_row_i   (upd_row_i),
       .push_entry_i (DataBits'(upd_change)),
       .push_drop_o  (push_drop),
+      .push_drop_kill_o(push_drop_kill),
       .issue_valid_o(issue_valid),
+      .issue_valid_kill_o(issue_valid_kill),
       .issue_write_o(issue_write),
       .issue_row_o  (issue_row),
       .issue_entry_o(issue_data),
@@ -157,7 +166,7 @@ module sq_sc_table
   assign resp_ctr_o   = resp_row;
 
   logic unused_queue;
-  assign unused_queue = ^{issue_valid, issue_write, issue_row, queue_count};
+  assign unused_queue = ^{issue_valid, issue_valid_kill, issue_write, issue_row, queue_count};
 
   // Assertions
   a_change_has_work :
@@ -169,7 +178,8 @@ module sq_sc_table
   else $error("corrector table read more than one bank for a prediction");
 
   a_read_answers :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pred_read |=> resp_valid_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pred_read && !req_kill_i |=> resp_valid_o)
   else $error("corrector table read without a row in the next cycle");
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank_checks
@@ -186,7 +196,7 @@ module sq_sc_table
 
   a_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {req_valid_i, upd_valid_i, resp_valid_o, upd_drop_o, sweep_o, aged_o}
+      {req_valid_i, req_kill_i, upd_valid_i, resp_valid_o, upd_drop_o, sweep_o, aged_o}
   ))
   else $error("unknown control in a corrector table");
 

@@ -12,8 +12,9 @@ module sq_tage
     input logic rst_ni,
     input logic enable_i,
 
-    // Prediction read (S0) and response (S1)
+    // Prediction read (S0), made when requested and not killed, and response (S1)
     input  logic                req_valid_i,
+    input  logic                req_kill_i,
     input  sq_vaddr_t           req_pc_i,
     input  sq_hist_cp_t         req_hist_i,
     output logic                resp_valid_o,
@@ -63,6 +64,7 @@ module sq_tage
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
         .req_valid_i       (req_read),
+        .req_kill_i        (req_kill_i),
         .req_pc_i          (req_pc_i),
         .req_fold_idx_i    (req_hist_i.idx[tbl][IndexBits-1:0]),
         .req_fold_tag0_i   (req_hist_i.tag0[tbl]),
@@ -99,7 +101,7 @@ module sq_tage
     if (!rst_ni) begin
       resp_valid_q <= 1'b0;
     end else begin
-      resp_valid_q <= req_read && !busy_o;
+      resp_valid_q <= req_read && !req_kill_i && !busy_o;
     end
   end
 
@@ -360,7 +362,7 @@ module sq_tage
 
   a_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {req_valid_i, enable_i, update_i.valid, resp_valid_o, drop_o, busy_o, use_alt_q}
+      {req_valid_i, req_kill_i, enable_i, update_i.valid, resp_valid_o, drop_o, busy_o, use_alt_q}
   ))
   else $error("unknown control on TAGE ports");
 

@@ -12,8 +12,9 @@ module sq_tage_table
     input logic clk_i,
     input logic rst_ni,
 
-    // Prediction read (S0) and answer (S1)
+    // Prediction read (S0), made when requested and not killed, and answer (S1)
     input  logic                                                  req_valid_i,
+    input  logic                                                  req_kill_i,
     input  sq_vaddr_t                                             req_pc_i,
     input  logic      [$clog2(Cfg.TageRows)-1:0]                  req_fold_idx_i,
     input  logic      [         TageTagBits-1:0]                  req_fold_tag0_i,
@@ -158,6 +159,7 @@ module sq_tage_table
   logic [DataBits-1:0] push_data;
   logic push_drop;
   logic [Banks-1:0] issue_valid;
+  logic [1:0][Banks-1:0] issue_valid_kill;
   logic [Banks-1:0] issue_write;
   logic [Banks-1:0][RowBits-1:0] issue_row;
   logic [Banks-1:0][DataBits-1:0] issue_data;
@@ -176,14 +178,17 @@ module sq_tage_table
   assign push_data  = DataBits'(upd_valid_i ? upd_change : age_change);
 
   // The drop is reported a cycle late from a flop, because the queue decides it behind the
-  // prediction's bank and the commit change logic
+  // prediction's bank and the commit change logic. The late kill picks last, because the back-end
+  // redirect arrives late.
   logic upd_drop_q;
+  logic [1:0] push_drop_kill;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       upd_drop_q <= 1'b0;
     end else begin
-      upd_drop_q <= upd_valid_i && push_drop;
+      upd_drop_q <= req_kill_i ? upd_valid_i && push_drop_kill[1] :
+          upd_valid_i && push_drop_kill[0];
     end
   end
 
@@ -198,6 +203,7 @@ module sq_tage_table
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .pred_valid_i (pred_read),
+      .pred_kill_i  (req_kill_i),
       .pred_bank_i  (pred_bank),
       .pred_row_i   (pred_row),
       .pred_read_o  (bank_pred_read),
@@ -207,7 +213,9 @@ module sq_tage_table
       .push_row_i   (push_row),
       .push_entry_i (push_data),
       .push_drop_o  (push_drop),
+      .push_drop_kill_o(push_drop_kill),
       .issue_valid_o(issue_valid),
+      .issue_valid_kill_o(issue_valid_kill),
       .issue_write_o(issue_write),
       .issue_row_o  (issue_row),
       .issue_entry_o(issue_data),
@@ -275,6 +283,7 @@ module sq_tage_table
   logic [Banks-1:0] resp_read_q;
   logic resp_valid;
   logic [TageTagBits-1:0] resp_tag_q;
+  logic [TageTagBits-1:0] resp_tag;
   tage_row_t resp_row;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -285,8 +294,11 @@ module sq_tage_table
     end
   end
 
+  // Late kill last, because the back-end redirect arrives late
+  assign resp_tag = pred_read ? pred_tag : resp_tag_q;
+
   always_ff @(posedge clk_i) begin
-    if (pred_read) resp_tag_q <= pred_tag;
+    if (!req_kill_i) resp_tag_q <= resp_tag;
   end
 
   always_comb begin
@@ -308,7 +320,7 @@ module sq_tage_table
   end
 
   logic unused_queue;
-  assign unused_queue = ^{issue_valid, issue_write, issue_row, rmw_valid};
+  assign unused_queue = ^{issue_valid, issue_valid_kill, issue_write, issue_row, rmw_valid};
 
   // Assertions
   a_age_never_drops :
@@ -336,7 +348,16 @@ module sq_tage_table
 
   a_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {req_valid_i, upd_valid_i, age_start_i, resp_valid_o, upd_drop_o, age_active_q, sweep_o}
+      {
+        req_valid_i,
+        req_kill_i,
+        upd_valid_i,
+        age_start_i,
+        resp_valid_o,
+        upd_drop_o,
+        age_active_q,
+        sweep_o
+      }
   ))
   else $error("unknown control in TAGE table %0d", Table);
 

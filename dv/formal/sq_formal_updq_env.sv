@@ -17,6 +17,7 @@ module sq_formal_updq_env
     output logic                    push_drop_o,
 
     input  logic pred_valid_i,
+    input  logic pred_kill_i,
     input  logic pred_bank_i,
     output logic aged_o,
 
@@ -44,7 +45,8 @@ module sq_formal_updq_env
   localparam sq_cfg_t Cfg = depth_cfg();
 
   // Queue of either kind; the capture goes back as the write data, so a marked update keeps its
-  // mark through a read-modify-write
+  // mark through a read-modify-write. pred_valid_i is the read made, and pred_kill_i adds a
+  // request that the late kill takes back.
   sq_pred_updq #(
       .Cfg     (Cfg),
       .RowBits (UpdqRowBits),
@@ -58,10 +60,13 @@ module sq_formal_updq_env
       .push_row_i   (push_row_i),
       .push_data_i  (push_data_i),
       .push_drop_o  (push_drop_o),
-      .pred_valid_i (pred_valid_i),
+      .push_drop_kill_o(),
+      .pred_valid_i (pred_valid_i || pred_kill_i),
+      .pred_kill_i  (pred_kill_i && !pred_valid_i),
       .pred_bank_i  (pred_bank_i),
       .aged_o       (aged_o),
       .issue_valid_o(issue_valid_o),
+      .issue_valid_kill_o(),
       .issue_write_o(issue_write_o),
       .issue_row_o  (issue_row_o),
       .issue_data_o (issue_data_o),

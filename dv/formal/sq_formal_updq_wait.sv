@@ -16,6 +16,7 @@ module sq_formal_updq_wait
     input logic                   push_bank_i,
     input logic [UpdqRowBits-1:0] push_row_i,
     input logic                   pred_valid_i,
+    input logic                   pred_kill_i,
     input logic                   pred_bank_i,
     input logic                   watch_i,
 
@@ -58,6 +59,7 @@ module sq_formal_updq_wait
       .push_data_i  (push_mark),
       .push_drop_o  (push_drop),
       .pred_valid_i (pred_valid_i),
+      .pred_kill_i  (pred_kill_i),
       .pred_bank_i  (pred_bank_i),
       .aged_o       (aged_o),
       .issue_valid_o(issue_valid),

@@ -14,6 +14,7 @@ module tb_formal_updq;
   logic push_bank;
   logic [UpdqRowBits-1:0] push_row;
   logic pred_valid;
+  logic pred_kill;
   logic pred_bank;
   logic watch_first;
   logic watch_second;
@@ -37,6 +38,7 @@ module tb_formal_updq;
       .push_bank_i   (push_bank),
       .push_row_i    (push_row),
       .pred_valid_i  (pred_valid),
+      .pred_kill_i   (pred_kill),
       .pred_bank_i   (pred_bank),
       .watch_first_i (watch_first),
       .watch_second_i(watch_second),
@@ -58,6 +60,7 @@ module tb_formal_updq;
     push_bank = 1'b0;
     push_row = '0;
     pred_valid = 1'b0;
+    pred_kill = 1'b0;
     pred_bank = 1'b0;
     watch_first = 1'b0;
     watch_second = 1'b0;
@@ -89,6 +92,8 @@ module tb_formal_updq;
       #1;
       pred_valid = rst_n && !redirect && (after_redirect || second_after_be || !aged) &&
           $urandom_range(99) < 80;
+      // A back-end redirect kills the read it meets late
+      pred_kill = be_redirect && $urandom_range(99) < 80;
       // Reads stay on bank 0 in the first half of each run, so that updates there age
       pred_bank = (cycle % 200 < 100) ? 1'b0 : 1'($urandom);
       if (aged) aged_cycles++;

@@ -35,7 +35,7 @@ bind sq_pred_updq sq_tb_cover_updq u_cover_updq (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .aged_i      (aged_o),
-    .pred_valid_i(pred_valid_i)
+    .pred_valid_i(pred_valid_i && !pred_kill_i)
 );
 
 bind sq_uopc sq_tb_cover_uopc #(

@@ -9,6 +9,7 @@ module sq_bim
     input  logic                                                          rst_ni,
     input  logic                                                          enable_i,
     input  logic                                                          req_valid_i,
+    input  logic                                                          req_kill_i,
     input  sq_vaddr_t                                                     req_pc_i,
     output logic                                                          resp_valid_o,
     output logic            [Cfg.FetchBytes/2-1:0]                        resp_p_o,
@@ -37,10 +38,10 @@ module sq_bim
       resp_h_o <= 'x;
       busy_o <= 1'b0;
     end else begin
-      resp_valid_o <= req_valid_i && enable_i && !bim_busy_knob;
+      resp_valid_o <= req_valid_i && !req_kill_i && enable_i && !bim_busy_knob;
       resp_p_o <= 'x;
       resp_h_o <= 'x;
-      if (req_valid_i && enable_i && !bim_busy_knob) begin
+      if (req_valid_i && !req_kill_i && enable_i && !bim_busy_knob) begin
         resp_p_o <= '0;
         resp_h_o <= '0;
         resp_counts <= '0;

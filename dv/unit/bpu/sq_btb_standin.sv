@@ -9,6 +9,7 @@ module sq_btb
     input  logic                  rst_ni,
     input  logic                  enable_i,
     input  logic                  req_valid_i,
+    input  logic                  req_kill_i,
     input  sq_vaddr_t             req_pc_i,
     output logic                  resp_valid_o,
     output logic                  resp_hit_o,
@@ -29,11 +30,11 @@ module sq_btb
       resp_entry_o <= 'x;
       busy_o <= 1'b0;
     end else begin
-      resp_valid_o <= req_valid_i && !btb_busy_knob;
+      resp_valid_o <= req_valid_i && !req_kill_i && !btb_busy_knob;
       resp_hit_o   <= 1'bx;
       resp_way_o   <= 'x;
       resp_entry_o <= 'x;
-      if (req_valid_i && !btb_busy_knob) begin
+      if (req_valid_i && !req_kill_i && !btb_busy_knob) begin
         resp_hit_o <= enable_i && btb_table.exists(packet_base(req_pc_i, Cfg.FetchBytes));
         if (enable_i && btb_table.exists(packet_base(req_pc_i, Cfg.FetchBytes))) begin
           resp_entry_o <= btb_table[packet_base(req_pc_i, Cfg.FetchBytes)];

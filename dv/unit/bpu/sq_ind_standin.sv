@@ -9,6 +9,7 @@ module sq_ind
     input  logic            rst_ni,
     input  logic            enable_i,
     input  logic            req_valid_i,
+    input  logic            req_kill_i,
     input  sq_vaddr_t       req_pc_i,
     input  sq_hist_cp_t     req_hist_i,
     output logic            resp_valid_o,
@@ -27,11 +28,11 @@ module sq_ind
       resp_hit_o <= 1'b0;
       busy_o <= 1'b0;
     end else begin
-      resp_valid_o <= req_valid_i && enable_i;
+      resp_valid_o <= req_valid_i && !req_kill_i && enable_i;
       resp_hit_o <= 1'b0;
       resp_target_o <= 'x;
       resp_meta_o <= 'x;
-      if (req_valid_i && enable_i) begin
+      if (req_valid_i && !req_kill_i && enable_i) begin
         resp_meta_o <= ind_meta_of(req_pc_i, req_hist_i);
         if (ind_target.exists(packet_base(req_pc_i, Cfg.FetchBytes))) begin
           resp_hit_o <= 1'b1;

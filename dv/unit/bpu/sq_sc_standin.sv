@@ -8,6 +8,7 @@ module sq_sc
     input  logic                                  rst_ni,
     input  logic                                  enable_i,
     input  logic                                  req_valid_i,
+    input  logic                                  req_kill_i,
     input  sq_vaddr_t                             req_pc_i,
     input  sq_hist_cp_t                           req_hist_i,
     output logic                                  resp_valid_o,
@@ -22,7 +23,7 @@ module sq_sc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) resp_valid_o <= 1'b0;
-    else resp_valid_o <= req_valid_i && enable_i;
+    else resp_valid_o <= req_valid_i && !req_kill_i && enable_i;
   end
 
   // Every sum agrees with TAGE's direction, so nothing is inverted

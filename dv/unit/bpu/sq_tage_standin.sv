@@ -9,6 +9,7 @@ module sq_tage
     input  logic                  rst_ni,
     input  logic                  enable_i,
     input  logic                  req_valid_i,
+    input  logic                  req_kill_i,
     input  sq_vaddr_t             req_pc_i,
     input  sq_hist_cp_t           req_hist_i,
     output logic                  resp_valid_o,
@@ -29,11 +30,11 @@ module sq_tage
       resp_valid_o <= 1'b0;
       busy_o <= 1'b0;
     end else begin
-      resp_valid_o <= req_valid_i && enable_i && !tage_busy_knob;
+      resp_valid_o <= req_valid_i && !req_kill_i && enable_i && !tage_busy_knob;
       provided_q <= 'x;
       taken_q <= 'x;
       resp_meta_o <= 'x;
-      if (req_valid_i && enable_i && !tage_busy_knob) begin
+      if (req_valid_i && !req_kill_i && enable_i && !tage_busy_knob) begin
         provided_q <= '0;
         taken_q <= '0;
         if (tage_provided.exists(packet_base(req_pc_i, Cfg.FetchBytes))) begin

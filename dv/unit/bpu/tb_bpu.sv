@@ -370,10 +370,11 @@ module tb;
       end
 
       // Arrays are read only for a block that moves to S1
-      check(dut.u_btb.req_valid_i == (alloc_valid && alloc_ready) &&
-            dut.u_bim.req_valid_i == (alloc_valid && alloc_ready) &&
-            dut.u_tage.req_valid_i == (alloc_valid && alloc_ready) &&
-            dut.u_ind.req_valid_i == (alloc_valid && alloc_ready),
+      check((dut.u_btb.req_valid_i && !dut.u_btb.req_kill_i) == (alloc_valid && alloc_ready) &&
+            (dut.u_bim.req_valid_i && !dut.u_bim.req_kill_i) == (alloc_valid && alloc_ready) &&
+            (dut.u_tage.req_valid_i && !dut.u_tage.req_kill_i) == (alloc_valid && alloc_ready) &&
+            (dut.u_sc.req_valid_i && !dut.u_sc.req_kill_i) == (alloc_valid && alloc_ready) &&
+            (dut.u_ind.req_valid_i && !dut.u_ind.req_kill_i) == (alloc_valid && alloc_ready),
             "an array read without a block moving to S1");
 
       // Expected redirect: back end, then pre-decode, then the override of the S2 block

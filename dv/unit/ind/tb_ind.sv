@@ -44,7 +44,8 @@ module tb_ind;
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .enable_i     (enable),
-      .req_valid_i  (req_valid),
+      .req_valid_i  (req_valid || req_killed),
+      .req_kill_i   (req_killed && !req_valid),
       .req_pc_i     (req_pc),
       .req_hist_i   (req_hist),
       .resp_valid_o (resp_valid),
@@ -59,6 +60,18 @@ module tb_ind;
 
   // Like the BPU, the testbench makes no prediction read while an update is aged
   assign req_valid = req_want && !aged;
+
+  // Requests that a late redirect kills, from a generator of their own so that the stimulus stays
+  // as it was. A killed request reads nothing.
+  logic [7:0] kill_lfsr_q;
+  logic req_killed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) kill_lfsr_q <= 8'h5a;
+    else kill_lfsr_q <= {kill_lfsr_q[6:0], ^(kill_lfsr_q & 8'hb8)};
+  end
+
+  assign req_killed = kill_lfsr_q[2:0] == '0;
 
   initial clk = 1'b0;
   always #5 clk = !clk;

@@ -31,11 +31,14 @@ module tb_updq;
   logic push_drop;
   logic pred_valid;
   logic [BankBits-1:0] pred_bank;
+  logic pred_request;
   logic pred_read;
   logic redirect;
   logic after_redirect_q;
   logic aged;
   logic [Banks-1:0] issue_valid;
+  logic [1:0][Banks-1:0] issue_valid_kill;
+  logic [1:0] push_drop_kill;
   logic [Banks-1:0] issue_write;
   logic [Banks-1:0][RowBits-1:0] issue_row;
   word_t [Banks-1:0] issue_data;
@@ -59,10 +62,13 @@ module tb_updq;
       .push_row_i   (push_row),
       .push_data_i  (push_data),
       .push_drop_o  (push_drop),
-      .pred_valid_i (pred_read),
+      .push_drop_kill_o(push_drop_kill),
+      .pred_valid_i (pred_request),
+      .pred_kill_i  (redirect),
       .pred_bank_i  (pred_bank),
       .aged_o       (aged),
       .issue_valid_o(issue_valid),
+      .issue_valid_kill_o(issue_valid_kill),
       .issue_write_o(issue_write),
       .issue_row_o  (issue_row),
       .issue_data_o (issue_data),
@@ -74,7 +80,9 @@ module tb_updq;
       .sweep_row_o  (sweep_row)
   );
 
-  assign pred_read = pred_valid && !redirect && (!aged || after_redirect_q);
+  // The redirect kills the read late, as the back-end redirect does in the predictor
+  assign pred_request = pred_valid && (!aged || after_redirect_q);
+  assign pred_read = pred_request && !redirect;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) after_redirect_q <= 1'b0;
@@ -160,6 +168,14 @@ module tb_updq;
       if (pred_valid && !redirect && aged && !pred_read) held++;
       if (pred_read && aged) yielded++;
       if ($countones(issue_valid) > 1) parallel++;
+
+      // Results for either value of the kill: the one taken matches the ports, and the other
+      // differs only by the prediction's bank
+      if (issue_valid != issue_valid_kill[redirect] || push_drop != push_drop_kill[redirect])
+        fail("ports differ from the results of the kill taken");
+      if ((issue_valid_kill[0] & ~issue_valid_kill[1]) != '0 ||
+          ((issue_valid_kill[0] ^ issue_valid_kill[1]) & ~(Banks'(pred_request) << pred_bank)) != '0)
+        fail("issue without the read differs outside the prediction's bank");
 
       // Reads and writes of this cycle
       writes = 0;

@@ -42,6 +42,7 @@ module tb;
   logic [DataBits-1:0] push_data;
   logic push_drop;
   logic pred_valid;
+  logic pred_killed;
   logic [BankBits-1:0] pred_bank;
   logic aged;
   logic [Banks-1:0] issue_valid;
@@ -68,7 +69,8 @@ module tb;
       .push_row_i   (push_row),
       .push_data_i  (push_data),
       .push_drop_o  (push_drop),
-      .pred_valid_i (pred_valid),
+      .pred_valid_i (pred_valid || pred_killed),
+      .pred_kill_i  (pred_killed && !pred_valid),
       .pred_bank_i  (pred_bank),
       .aged_o       (aged),
       .issue_valid_o(issue_valid),
@@ -260,6 +262,7 @@ module tb;
     push_row = '0;
     push_data = '0;
     pred_valid = 0;
+    pred_killed = 0;
     pred_bank = '0;
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
@@ -286,8 +289,10 @@ module tb;
       end
       push_row  = RowBits'($urandom_range(0, (load == 2) ? 1 : Rows - 1));
       push_data = DataBits'($urandom());
-      // The owner holds its prediction read while an entry is aged
+      // The owner holds its prediction read while an entry is aged. A request that a late
+      // redirect kills makes no read.
       if (aged) pred_valid = 0;
+      pred_killed = $urandom_range(0, 99) < 10;
       #1;
       // The step first, so that it still sees the last cycle of the sweep as one
       step();
