@@ -262,7 +262,12 @@ module sq_bpu
 
   // Speculative history and return stack. An override rebuilds them in its own cycle from S2's
   // checkpoint, and a back-end or pre-decode redirect one cycle later from the FTQ's.
+  //
+  // The restore is built from S2's override flop alone, because the back-end redirect arrives
+  // late. When that redirect or a pre-decode one outranks the override, the cancel keeps both
+  // units as they stand, which is what the arbitrated restore would have done.
   logic override_win;
+  logic override_lost;
   logic restore;
   sq_hist_cp_t restore_hist;
   sq_hist_bits_t restore_bits;
@@ -279,11 +284,12 @@ module sq_bpu
   sq_ras_act_t s2_act_q;
 
   assign override_win = redirect_o.valid && (redirect_o.src == SqSrcOverride);
-  assign restore = override_win || restore_valid_i;
-  assign restore_hist = (override_win || restore_from_s2_i) ? s2_meta.hist : restore_hist_i;
-  assign restore_ras = (override_win || restore_from_s2_i) ? s2_meta.ras : restore_ras_i;
-  assign restore_bits = override_win ? s2_bits : restore_bits_i;
-  assign restore_act = override_win ? s2_act_q : restore_act_i;
+  assign override_lost = override_valid && (be_redirect_valid_i || pd_redirect_i.valid);
+  assign restore = override_valid || restore_valid_i;
+  assign restore_hist = (override_valid || restore_from_s2_i) ? s2_meta.hist : restore_hist_i;
+  assign restore_ras = (override_valid || restore_from_s2_i) ? s2_meta.ras : restore_ras_i;
+  assign restore_bits = override_valid ? s2_bits : restore_bits_i;
+  assign restore_act = override_valid ? s2_act_q : restore_act_i;
 
   assign s0_bits = pred_bits(ubtb_pred.taken, ubtb_pred.end_offset, ubtb_pred.slots);
   assign s0_act.op = sq_ras_op(end_kind(ubtb_pred.taken, ubtb_pred.slots));
@@ -299,7 +305,8 @@ module sq_bpu
       .s0_bits_i     (s0_bits),
       .restore_i     (restore),
       .restore_cp_i  (restore_hist),
-      .restore_bits_i(restore_bits)
+      .restore_bits_i(restore_bits),
+      .cancel_i      (override_lost)
   );
 
   sq_ras #(
@@ -314,7 +321,8 @@ module sq_bpu
       .s0_act_i     (s0_act),
       .restore_i    (restore),
       .restore_cp_i (restore_ras),
-      .restore_act_i(restore_act)
+      .restore_act_i(restore_act),
+      .cancel_i     (override_lost)
   );
 
   // A predicted return takes the stack's top. The select sits last, after the micro-BTB search

@@ -2,7 +2,8 @@
 // The outcome bits of the predicted path go into a circular buffer, and every TAGE table keeps
 // three folds of its newest bits, updated from the incoming bits and the bits that leave its
 // window. A restore loads a block's checkpoint (pointer and folds) and adds the block's corrected
-// bits, and the S0 block of the same cycle adds its own bits on top of that.
+// bits, and the S0 block of the same cycle adds its own bits on top of that. A cancelled cycle
+// shows the history as it stands and keeps it.
 module sq_hist
   import sq_pkg::*;
 #(
@@ -18,7 +19,8 @@ module sq_hist
 
     input logic          restore_i,
     input sq_hist_cp_t   restore_cp_i,
-    input sq_hist_bits_t restore_bits_i
+    input sq_hist_bits_t restore_bits_i,
+    input logic          cancel_i
 );
 
   localparam int unsigned Tables = Cfg.TageTables;
@@ -60,18 +62,21 @@ module sq_hist
 
   assign base = restore_i ? restore_cp_i : state_q;
   assign first_bits = restore_i ? restore_bits_i : '0;
-  assign second_bits = s0_fire_i ? s0_bits_i : '0;
+  assign second_bits = s0_bits_i;
   assign base_ptr = ptr_t'(base.ptr);
   assign cur_ptr = base_ptr + ptr_t'(first_bits.count);
   assign next_ptr = cur_ptr + ptr_t'(second_bits.count);
 
   // Folds of every table: the restored bits first, then the S0 bits
+  sq_hist_cp_t held;
   sq_hist_cp_t cur;
   sq_hist_cp_t next;
 
   always_comb begin
+    held = '0;
     cur = '0;
     next = '0;
+    held.ptr = GhistPtrBits'(ptr_t'(state_q.ptr));
     cur.ptr = GhistPtrBits'(cur_ptr);
     next.ptr = GhistPtrBits'(next_ptr);
     for (int unsigned t = 0; t < Tables; t++) begin
@@ -82,6 +87,10 @@ module sq_hist
       logic [TageTagBits-1:0] idx_fold;
       logic [TageTagBits-1:0] tag0_fold;
       logic [TageTagBits-1:0] tag1_fold;
+
+      held.idx[t]  = MaxTageIdxBits'(state_q.idx[t][IdxBits-1:0]);
+      held.tag0[t] = state_q.tag0[t];
+      held.tag1[t] = state_q.tag1[t];
 
       // Bits that leave the window, oldest first, from the restore base on
       length = int'(Cfg.TageHist[t]);
@@ -128,13 +137,16 @@ module sq_hist
     end
   end
 
-  assign cur_o   = cur;
-  assign state_d = next;
+  // The S0 fire and the cancel arrive late, so they only pick among the finished results
+  assign cur_o   = cancel_i ? held : cur;
+  assign state_d = cancel_i ? held : (s0_fire_i ? next : cur);
 
   // Buffer writes: up to four bits in a row from the restore base pointer
   logic [HistBits-1:0] base_onehot;
   logic [WindowBits-1:0] write_bits;
   logic [2:0] write_count;
+  logic [HistBits-1:0] buffer_fired;
+  logic [HistBits-1:0] buffer_idle;
 
   assign base_onehot = HistBits'(1) << base_ptr;
   assign write_count = 3'(first_bits.count) + 3'(second_bits.count);
@@ -148,13 +160,19 @@ module sq_hist
   end
 
   always_comb begin
-    buffer_d = buffer_q;
+    buffer_fired = buffer_q;
+    buffer_idle  = buffer_q;
     for (int unsigned p = 0; p < HistBits; p++) begin
       for (int unsigned j = 0; j < WindowBits; j++) begin
-        if (j < write_count && base_onehot[(p+HistBits-j)%HistBits]) buffer_d[p] = write_bits[j];
+        if (base_onehot[(p+HistBits-j)%HistBits]) begin
+          if (j < write_count) buffer_fired[p] = write_bits[j];
+          if (j < first_bits.count) buffer_idle[p] = write_bits[j];
+        end
       end
     end
   end
+
+  assign buffer_d = cancel_i ? buffer_q : (s0_fire_i ? buffer_fired : buffer_idle);
 
   // The history after reset is all zeros, buffer included, because the first folds read it
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -186,7 +204,7 @@ module sq_hist
   else $error("sq_hist: more than two bits in one block");
 
   a_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({s0_fire_i, restore_i}))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({s0_fire_i, restore_i, cancel_i}))
   else $error("sq_hist: unknown control input");
 
   a_restore_ptr_range :

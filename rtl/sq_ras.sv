@@ -2,7 +2,8 @@
 // A circular stack of return addresses in flops with a top pointer and a depth, pushed and popped
 // by the S0 block. A restore puts back a block's checkpoint (pointer, depth and top entry) and
 // applies the block's corrected action, and the S0 block of that cycle acts on the result. Entries
-// below the top that a wrong path overwrote are not repaired.
+// below the top that a wrong path overwrote are not repaired. A cancelled cycle shows the stack as
+// it stands and keeps it.
 module sq_ras
   import sq_pkg::*;
 #(
@@ -20,7 +21,8 @@ module sq_ras
 
     input logic        restore_i,
     input sq_ras_cp_t  restore_cp_i,
-    input sq_ras_act_t restore_act_i
+    input sq_ras_act_t restore_act_i,
+    input logic        cancel_i
 );
 
   localparam int unsigned Entries = Cfg.RasEntries;
@@ -85,44 +87,58 @@ module sq_ras
     endcase
   end
 
-  assign top_valid_o = (cur_depth != '0);
-  assign top_o = {cur_top, 1'b0};
+  // The cancel arrives late, so it only picks between the restored and the held results
+  logic cur_valid;
+  logic held_valid;
+  entry_t held_top;
+
+  assign cur_valid   = (cur_depth != '0);
+  assign held_valid  = (depth_q != '0);
+  assign held_top    = entry_q[ptr_q];
+  assign top_valid_o = cancel_i ? held_valid : cur_valid;
+  assign top_o       = {cancel_i ? held_top : cur_top, 1'b0};
 
   always_comb begin
     cur_o = '0;
-    cur_o.ptr = RasPtrBits'(cur_ptr);
-    cur_o.depth = (RasPtrBits + 1)'(cur_depth);
-    cur_o.top = top_valid_o ? cur_top : '0;
+    if (cancel_i) begin
+      cur_o.ptr = RasPtrBits'(ptr_q);
+      cur_o.depth = (RasPtrBits + 1)'(depth_q);
+      cur_o.top = held_valid ? held_top : '0;
+    end else begin
+      cur_o.ptr = RasPtrBits'(cur_ptr);
+      cur_o.depth = (RasPtrBits + 1)'(cur_depth);
+      cur_o.top = cur_valid ? cur_top : '0;
+    end
   end
 
-  // S0 action
-  sq_ras_act_t second_act;
+  // S0 action, picked by the late fire at the end
   ptr_t next_ptr;
   depth_t next_depth;
 
-  assign second_act = s0_fire_i ? s0_act_i : '0;
-  assign next_ptr   = act_ptr(cur_ptr, second_act.op);
-  assign next_depth = act_depth(cur_depth, second_act.op);
+  assign next_ptr   = act_ptr(cur_ptr, s0_act_i.op);
+  assign next_depth = act_depth(cur_depth, s0_act_i.op);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ptr_q   <= '0;
       depth_q <= '0;
-    end else begin
-      ptr_q   <= next_ptr;
-      depth_q <= next_depth;
+    end else if (!cancel_i) begin
+      ptr_q   <= s0_fire_i ? next_ptr : cur_ptr;
+      depth_q <= s0_fire_i ? next_depth : cur_depth;
     end
   end
 
   // Entry writes, the latest of the three winning: restored top, corrected push, S0 push
   always_ff @(posedge clk_i) begin
     for (int unsigned e = 0; e < Entries; e++) begin
-      if (act_writes(second_act.op) && next_ptr == ptr_t'(e)) begin
-        entry_q[e] <= second_act.push;
-      end else if (act_writes(first_act.op) && cur_ptr == ptr_t'(e)) begin
-        entry_q[e] <= first_act.push;
-      end else if (restore_i && base_ptr == ptr_t'(e)) begin
-        entry_q[e] <= restore_cp_i.top;
+      if (!cancel_i) begin
+        if (s0_fire_i && act_writes(s0_act_i.op) && next_ptr == ptr_t'(e)) begin
+          entry_q[e] <= s0_act_i.push;
+        end else if (act_writes(first_act.op) && cur_ptr == ptr_t'(e)) begin
+          entry_q[e] <= first_act.push;
+        end else if (restore_i && base_ptr == ptr_t'(e)) begin
+          entry_q[e] <= restore_cp_i.top;
+        end
       end
     end
   end
@@ -130,7 +146,7 @@ module sq_ras
   // Assertions
   a_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {s0_fire_i, restore_i, top_valid_o}
+      {s0_fire_i, restore_i, cancel_i, top_valid_o}
   ))
   else $error("sq_ras: unknown control");
 

@@ -20,6 +20,7 @@ module tb;
   logic restore;
   sq_hist_cp_t restore_cp;
   sq_hist_bits_t restore_bits;
+  logic cancel;
 
   sq_hist #(
       .Cfg(Cfg)
@@ -31,7 +32,8 @@ module tb;
       .s0_bits_i     (s0_bits),
       .restore_i     (restore),
       .restore_cp_i  (restore_cp),
-      .restore_bits_i(restore_bits)
+      .restore_bits_i(restore_bits),
+      .cancel_i      (cancel)
   );
 
   initial clk = 1'b0;
@@ -106,6 +108,7 @@ module tb;
     rst_n = 1'b0;
     s0_fire = 1'b0;
     restore = 1'b0;
+    cancel = 1'b0;
     s0_bits = '0;
     restore_bits = '0;
     restore_cp = '0;
@@ -119,6 +122,7 @@ module tb;
 
   int unsigned restores;
   int unsigned both;
+  int unsigned cancels;
   longint unsigned first_half_bits;
   int unsigned seed;
 
@@ -132,6 +136,7 @@ module tb;
     checks = 0;
     restores = 0;
     both = 0;
+    cancels = 0;
     cycles = 80000;
 
     do_reset();
@@ -152,9 +157,20 @@ module tb;
       restore = 1'b0;
       restore_bits = '0;
       restore_cp = '0;
+      cancel = 1'b0;
       s0_fire = ($urandom_range(3) != 0);
       s0_bits = random_bits();
-      if (saved_cp.size() > 0 && $urandom_range(11) == 0) begin
+      if ($urandom_range(15) == 0) begin
+        // A cancelled cycle, with or without a restore, changes nothing
+        cancel = 1'b1;
+        s0_fire = 1'b0;
+        if (saved_cp.size() > 0 && $urandom_range(1) == 0) begin
+          restore = 1'b1;
+          restore_cp = saved_cp[$urandom_range(saved_cp.size() - 1)];
+          restore_bits = random_bits();
+        end
+        cancels++;
+      end else if (saved_cp.size() > 0 && $urandom_range(11) == 0) begin
         // Mostly a recent block, now and then one as old as the FTQ allows
         pick = $urandom_range(($urandom_range(3) != 0) ? 3 : RestoreReach - 1);
         if (pick >= saved_cp.size()) pick = saved_cp.size() - 1;
@@ -173,7 +189,7 @@ module tb;
         if (s0_fire) both++;
       end
       #1;
-      check_cur(restore ? "restore cycle" : "plain cycle");
+      check_cur(cancel ? "cancelled cycle" : (restore ? "restore cycle" : "plain cycle"));
 
       if (s0_fire) begin
         saved_cp.push_back(cur);
@@ -191,9 +207,9 @@ module tb;
     #1;
     check_cur("end");
 
-    if (restores < 100 || both < 50) begin
+    if (restores < 100 || both < 50 || cancels < 100) begin
       errors++;
-      $error("only %0d restores, %0d with a block", restores, both);
+      $error("only %0d restores, %0d with a block, %0d cancels", restores, both, cancels);
     end
     if (first_half_bits < 4 * HistBits || path.total < 4 * HistBits) begin
       errors++;

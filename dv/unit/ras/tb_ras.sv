@@ -21,6 +21,7 @@ module tb;
   logic restore;
   sq_ras_cp_t restore_cp;
   sq_ras_act_t restore_act;
+  logic cancel;
 
   sq_ras #(
       .Cfg(Cfg)
@@ -34,7 +35,8 @@ module tb;
       .s0_act_i     (s0_act),
       .restore_i    (restore),
       .restore_cp_i (restore_cp),
-      .restore_act_i(restore_act)
+      .restore_act_i(restore_act),
+      .cancel_i     (cancel)
   );
 
   initial clk = 1'b0;
@@ -116,6 +118,7 @@ module tb;
     restore = 1'b0;
     restore_cp = '0;
     restore_act = '0;
+    cancel = 1'b0;
   endtask
 
   task automatic do_reset();
@@ -142,6 +145,7 @@ module tb;
   stack_t saved_stack[$];
   int unsigned restores;
   int unsigned both;
+  int unsigned cancels;
   int unsigned overflows;
   int unsigned seed;
 
@@ -155,6 +159,7 @@ module tb;
     checks = 0;
     restores = 0;
     both = 0;
+    cancels = 0;
     overflows = 0;
 
     do_reset();
@@ -202,7 +207,17 @@ module tb;
       // Calls and returns in runs, so that the stack fills and empties
       if ((i / 200) % 2 == 0 && s0_act.op == SqRasPop) s0_act.op = SqRasPush;
       if ((i / 200) % 2 == 1 && s0_act.op == SqRasPush) s0_act.op = SqRasPop;
-      if (saved_cp.size() > 0 && $urandom_range(9) == 0) begin
+      if ($urandom_range(15) == 0) begin
+        // A cancelled cycle, with or without a restore, changes nothing
+        cancel = 1'b1;
+        s0_fire = 1'b0;
+        if (saved_cp.size() > 0 && $urandom_range(1) == 0) begin
+          restore = 1'b1;
+          restore_cp = saved_cp[$urandom_range(saved_cp.size() - 1)];
+          restore_act = random_act();
+        end
+        cancels++;
+      end else if (saved_cp.size() > 0 && $urandom_range(9) == 0) begin
         pick = $urandom_range(($urandom_range(3) != 0) ? 3 : RestoreReach - 1);
         if (pick >= saved_cp.size()) pick = saved_cp.size() - 1;
         pick = saved_cp.size() - 1 - pick;
@@ -219,7 +234,7 @@ module tb;
         if (s0_fire) both++;
       end
       #1;
-      check_cur(restore ? "restore cycle" : "plain cycle");
+      check_cur(cancel ? "cancelled cycle" : (restore ? "restore cycle" : "plain cycle"));
       if (model.depth == Entries) overflows++;
       if (s0_fire) begin
         saved_cp.push_back(cur);
@@ -236,9 +251,10 @@ module tb;
     #1;
     check_cur("end");
 
-    if (restores < 1000 || both < 500 || overflows < 100) begin
+    if (restores < 1000 || both < 500 || overflows < 100 || cancels < 1000) begin
       errors++;
-      $error("only %0d restores, %0d with a block, %0d cycles full", restores, both, overflows);
+      $error("only %0d restores, %0d with a block, %0d cycles full, %0d cancels", restores, both,
+             overflows, cancels);
     end
     $display("tb: %0d restores (%0d with a block), %0d cycles full", restores, both, overflows);
     $display("%0d passed, %0d failed", checks - errors, errors);
