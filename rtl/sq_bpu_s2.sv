@@ -51,6 +51,7 @@ module sq_bpu_s2
   logic s2_mismatch_q;
   sq_ras_act_t s2_act_q;
   logic override_valid;
+  logic stage_early;
   logic stage;
 
   // Redirect arbiter
@@ -85,8 +86,9 @@ module sq_bpu_s2
 
   // S2 registers. The array-side outcome is settled in S1, so that S2 drives the override from
   // flops. They hold through a redirect, so that the restore in the next cycle can still take
-  // S2's checkpoint.
-  assign stage = s1_valid_i && !redirect_o.valid;
+  // S2's checkpoint. The back-end redirect arrives late, so it comes into the enable last.
+  assign stage_early = s1_valid_i && !pd_redirect_i.valid && !override_valid;
+  assign stage = stage_early && !be_redirect_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) s2_valid_q <= 1'b0;
