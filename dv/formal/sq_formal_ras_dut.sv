@@ -30,7 +30,8 @@ module sq_formal_ras_dut
       .s0_act_i     (s0_act_i),
       .restore_i    (restore_i),
       .restore_cp_i (restore_cp_i),
-      .restore_act_i(restore_act_i)
+      .restore_act_i(restore_act_i),
+      .cancel_i     (1'b0)
   );
 
 endmodule

@@ -5,7 +5,7 @@ bind sq_hist sq_tb_hist_check #(
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .cur_o         (cur_o),
-    .restore_i     (restore_i),
+    .restore_i     (restore_i && !cancel_i),
     .restore_cp_i  (restore_cp_i),
     .restore_bits_i(restore_bits_i)
 );

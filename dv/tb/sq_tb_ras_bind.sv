@@ -11,7 +11,7 @@ bind sq_bpu sq_tb_ras_check #(
     .s0_fire_i    (u_ras.s0_fire_i),
     .s0_act_i     (u_ras.s0_act_i),
     .s0_idx_i     (alloc_idx_i),
-    .restore_i    (u_ras.restore_i),
+    .restore_i    (u_ras.restore_i && !u_ras.cancel_i),
     .restore_act_i(u_ras.restore_act_i),
     .restore_idx_i(alloc_idx_i),
     .redirect_i   (redirect_o),

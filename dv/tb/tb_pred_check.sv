@@ -46,7 +46,8 @@ module tb;
       .s0_bits_i     (s0_bits),
       .restore_i     (restore),
       .restore_cp_i  (restore_hist),
-      .restore_bits_i(restore_bits)
+      .restore_bits_i(restore_bits),
+      .cancel_i      (1'b0)
   );
 
   sq_ras #(
@@ -61,7 +62,8 @@ module tb;
       .s0_act_i     (s0_act),
       .restore_i    (restore),
       .restore_cp_i (restore_ras),
-      .restore_act_i(restore_act)
+      .restore_act_i(restore_act),
+      .cancel_i     (1'b0)
   );
 
   sq_tb_hist_check #(
