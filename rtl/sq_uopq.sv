@@ -368,9 +368,23 @@ module sq_uopq
     for (int count = 0; count <= DecodeWidth; count++) begin
       taken |= refill_edge[count] ? sum_t'(count) : '0;
     end
+    count_next = kept - taken;
   end
 
+  // Read pointer for every take count, from flops. The loaded lanes select one, because they
+  // settle before the take count itself and are its thermometer code (a_refill_count).
+  logic [DecodeWidth+1:0] loaded;
   logic [PtrBits-1:0] read_next;
+
+  always_comb begin
+    loaded = {1'b0, refill, 1'b1};
+    read_next = '0;
+    for (int count = 0; count <= DecodeWidth; count++) begin
+      if (loaded[count] && !loaded[count+1]) begin
+        read_next |= wrap(WideBits'(body_read_q) + WideBits'(count));
+      end
+    end
+  end
 
   // Head lanes to load. Survivors are a prefix of the queue order (body, then input row), and the
   // held micro-ops that stay are the last of them, so a lane loads when the position that lies the
@@ -441,40 +455,6 @@ module sq_uopq
       end
       refill[lane] = !hold && lane_survives[lane][held_stay];
     end
-  end
-
-  // Next read pointer and occupancy for each set of staying held blocks. The read pointer for every
-  // take count comes from flops, and the loaded lanes select one, because they settle before the
-  // take count itself and are its thermometer code (a_refill_count). The staying set comes from
-  // the redirect's compare with two indices and picks last, off the path of the body kills.
-  logic [HeldSets-1:0][PtrBits-1:0] read_case;
-  sum_t [HeldSets-1:0] count_case;
-
-  always_comb begin
-    for (int set = 0; set < HeldSets; set++) begin
-      logic [DecodeWidth-1:0] lanes;
-      logic [DecodeWidth+1:0] loaded;
-      logic [DecodeWidth:0] lane_edge;
-      sum_t lanes_taken;
-      for (int lane = 0; lane < DecodeWidth; lane++) lanes[lane] = lane_survives[lane][set];
-      loaded = {1'b0, lanes, 1'b1};
-      read_case[set] = '0;
-      for (int count = 0; count <= DecodeWidth; count++) begin
-        if (loaded[count] && !loaded[count+1]) begin
-          read_case[set] |= wrap(WideBits'(body_read_q) + WideBits'(count));
-        end
-      end
-      lane_edge = {1'b0, lanes} ^ {lanes, 1'b1};
-      lanes_taken = '0;
-      for (int count = 0; count <= DecodeWidth; count++) begin
-        lanes_taken |= lane_edge[count] ? sum_t'(count) : '0;
-      end
-      count_case[set] = kept - lanes_taken;
-    end
-
-    // The held blocks' survival arrives late behind the redirect, so it picks last
-    read_next  = read_case[held_stay];
-    count_next = hold ? kept : count_case[held_stay];
   end
 
   // Every input lane is written at the tail, also one that goes straight to the head row, whose
