@@ -94,37 +94,24 @@ Each of the targets below has had two rounds of work or more.
   rose from 0.683 to 0.702 times the gshare (``make test`` on the RTL before this one), over the
   limit of 0.7. The large build's table 0 has 8 bits, the shortest that its requirement allows,
   which took ``sort`` from 0.662 to 0.674 times the gshare on the same RTL (0.680 on this one).
-- Setup at the slow corner in the large build's layout (``make pnr``) is missed by 182.5 ps on this
-  RTL (WC, 2,096 failing endpoints, total -146.0 ns; BC +500.6 ps, hold +73.1 and +54.5 ps, 0
-  unrouted nets, 0 router DRC markers, no slew, capacitance or fan-out violation). Its worst path
-  runs from the back-end redirect's valid (``redirect_valid_i``) into the address of an indirect
-  predictor SRAM macro. The constraints now give every data input a driving buffer, every output a
-  3 fF load and the clock 50 ps of setup and 20 ps of hold uncertainty. Under them the RTL before
-  this one missed by 165.3 ps, against 151.9 ps under the earlier constraints, and the best figure
-  is -47.3 ps (128 endpoints), under the earlier constraints and from the RTL before the restore of
-  resynced loop entries. The small build passes (setup +155.0 and +525.1 ps, hold +74.5 and
-  +48.0 ps). In the layout of an earlier RTL, under the earlier constraints, we grouped the failing
-  endpoints of the routed large build by register or macro with the router's static timer and read
-  the worst path into each group. Nearly every group's worst path starts at the back-end redirect's
-  valid (``redirect_valid_i``), whose input delay is 800 ps: into the address pins of the indirect,
-  TAGE and corrector SRAM macros (287, 144 and 48 endpoints, worst -170.8, -161.3 and -153.2 ps),
-  the history state (-75.8 ps), S2's next PC and metadata (-37.9 and -93.3 ps), S2's mismatch flop
-  through the loop predictor's S1 direction, which includes the S2 advance only when no redirect
-  cancels it (-160.9 ps), the pre-decode redirect register and the TAGE update queues (up to -28.4
-  ps). The fence.i input reaches the micro-op cache's macro addresses (279 endpoints, -104.4 ps).
-  The one group whose worst path runs between registers is the loop predictor's entries (123
-  endpoints, -68.2 ps), from S2's prediction register through the S2 advance into an entry, which
-  the restore of resynced entries lengthened. The port delays count from the clock at the first
-  valid flop of the micro-op queue's head row, which arrived within 2 ps of the median of our flops'
-  arrivals at both corners in an earlier layout, and the tree reaches the SRAM macros up to 400 ps
-  before the flops, so an input path into a macro address loses that much against a path into a
-  flop. That is the real skew between our neighbours' flops and our macros. The path of the previous
-  RTL, from the FTQ's retire pointer through the loop predictor's commit training into its recent
-  list (-180.2 ps), is gone (design review R51). Two layouts of the loop predictor's closure did not
-  meet setup, so the miss is listed here. The next step is to take the redirect's valid off these
-  paths: the S1 loop direction can include the S2 advance whether or not a redirect cancels it,
-  because such a redirect squashes S1 as well, and the predictor arrays can choose their read
-  address before the redirect's valid selects among the choices.
+- The large build's layout (``make pnr``) now meets setup at both corners (WC +111.1 ps, BC
+  +503.5 ps, hold +70.2 and +54.1 ps) on this RTL. Its die is sized for 55 % utilization, where
+  40 % had left rows only a quarter full and the back-end redirect's paths ran over up to 850 um of
+  wire. The logic behind the redirect's valid (``redirect_valid_i``) was also reordered so that it
+  selects last: the history and return-stack restore take S2's override flop with a late cancel, the
+  predictor arrays and their update queues take an early request and the redirect as a late kill,
+  the loop predictor's S1 direction takes S2's step without the redirect, and the micro-op cache's
+  array ports and the instruction cache's allocation take fence.i last. The clock tree still reaches
+  the SRAM macros up to 384 ps before the flops.
+- The small build's layout figures come from the RTL before the last change, which took back a
+  reordering of the micro-op queue's read pointer and occupancy (setup +131.8 and +543.3 ps, hold
+  +70.2 and +52.6 ps, routed netlist proved equal to that RTL). The small build was not laid out
+  again on this RTL before these figures were written.
+- Each reordering except one was proved equal to the RTL before it by the equivalence checker, in
+  both builds, with registers free. The history and return-stack restore's late cancel was not: the
+  check ended undecided, because the two forms agree only under the FTQ's rule that its restore
+  never meets a live S2 block, which the assertion ``a_restore_s2_held`` checks in simulation. The
+  return-stack proofs tie the cancel low, so they do not cover it.
 - The plan's flop line for history buffer, folds, return stack and checkpoint copies is 1.5 Kbit
   in the small build; the design uses 1,537 bits plus 49 for S2's return-stack action. The build's
   total stays under its 24 Kbit limit.
@@ -221,12 +208,9 @@ Weaknesses
   before, so only the proof at three entries pins it, and the queue's own unit bench
   (``updq_rmw``, ``updq_plain``) still drives prediction reads by the one-cycle rule and never
   reaches the second cycle.
-- The synthesis estimate of setup slack and the static timing of the synthesized netlists pass in
-  both builds (the README's results table, ``make synth``), where the large build's layout misses.
-  The estimate's worst path runs from the FTQ's retire pointer into a loop entry in the large
-  build, and from the back-end redirect's valid into S2's mismatch flop in the small one. Only the
-  second is of the kind that fails in the large build's layout, so the estimate does not rank the
-  layout's paths.
+- The synthesis estimate of the large build's netlist in ``make pnr`` gives +25 ps, with its worst
+  path from S2's prediction into S2's mismatch flop, and the small build's +47 ps. The layouts meet
+  setup by far more, so the estimate does not rank the layout's paths.
 - Timing before layout comes from the synthesis estimate and from the static timing of the
   synthesized netlist with an ideal clock and ideal wires (``make synth``). That netlist has pins
   over the 320 ps slew limit, mostly on nets to SRAM macro pins and on the reset, and over the

@@ -78,12 +78,9 @@ blocks by the specification's rules (below). Of the second later addition, two t
 cycle, this RTL holds the parts that stand on their own: a commit port of up to two blocks per
 cycle, a second PC read lane and the micro-op cache's two banks per way. Pair prediction and the
 fetch of two blocks per cycle are not built yet. No data corruption or hang is known.
-`doc/known_issues.rst` lists what is still missed or open. The main items are setup at the slow
-corner in the large build's layout, missed by 182.5 ps on this RTL under constraints that now give
-the ports a drive and a load and the clock an uncertainty (best figure -47.3 ps, on an earlier RTL
-under the earlier constraints), with its worst path from the back-end redirect's valid input into
-an indirect-predictor SRAM address, 0.7 times the gshare on
-`threebr` and `bankloop` (which the reference model misses too), and delivery on `uop_quiet`.
+`doc/known_issues.rst` lists what is still missed or open. The main items are 0.7 times the
+gshare on `threebr` and `bankloop` (which the reference model misses too) and delivery on
+`uop_quiet`.
 
 ## Measured results
 
@@ -92,18 +89,18 @@ Figures come from the `MEASURE` lines of `make test`, from `make synth`, `make p
 
 | figure | large | small | limit | measured by |
 |---|---|---|---|---|
-| flops outside SRAM macros | 32.9 Kbit (33,646 bits) | 19.6 Kbit (20,062 bits) | 48 / 24 Kbit | `make synth` |
-| flops that the loop predictor and corrector add | 2,983 bits | 1,804 bits | 3,072 / 2,048 bits | `make synth` |
-| SRAM macros from synthesis: count, area | 494, 59,762.2 µm² | 334, 29,147.4 µm² | none | `make synth` |
-| standard-cell area from synthesis | 36,631.6 µm² | 20,531.6 µm² | none | `make synth` |
-| setup slack at 2.5 ns, slow corner (synthesis estimate) | +6 ps | +46 ps | 0 | `make synth` |
-| setup slack at 2.5 ns, slow corner (static timing of the synthesized netlist, ideal clock and wires) | +202.6 ps | +114.0 ps | 0 | `make synth` |
-| layout, whole build: worst setup slack WC / BC | -182.5 / +500.6 ps | +155.0 / +525.1 ps | 0 | `make pnr` |
-| layout: worst hold slack WC / BC | +73.1 / +54.5 ps | +74.5 / +48.0 ps | 0 | `make pnr` |
+| flops outside SRAM macros | 32.9 Kbit (33,646 bits) | 19.6 Kbit (20,071 bits) | 48 / 24 Kbit | `make pnr` |
+| flops that the loop predictor and corrector add (RTL before the redirect reordering) | 2,983 bits | 1,804 bits | 3,072 / 2,048 bits | `make synth` |
+| SRAM macros from synthesis: count, area | 494, 59,762.2 µm² | 334, 29,147.4 µm² | none | `make pnr` |
+| standard-cell area from synthesis | 37,666.3 µm² | 21,148.2 µm² | none | `make pnr` |
+| setup slack at 2.5 ns, slow corner (synthesis estimate) | +25 ps | +47 ps | 0 | `make pnr` |
+| setup slack at 2.5 ns, slow corner (static timing of the synthesized netlist, ideal clock and wires; RTL before the redirect reordering) | +202.6 ps | +114.0 ps | 0 | `make synth` |
+| layout, whole build: worst setup slack WC / BC | +111.1 / +503.5 ps | +131.8 / +543.3 ps | 0 | `make pnr` |
+| layout: worst hold slack WC / BC | +70.2 / +54.1 ps | +70.2 / +52.6 ps | 0 | `make pnr` |
 | layout: unrouted nets, router DRC violations | 0, 0 | 0, 0 | 0 | `make pnr` |
 | layout: max-slew, max-capacitance, max-fanout violations at WC and BC | 0, 0, 0 | 0, 0, 0 | 0 | `make pnr` |
-| layout: design area, cells after routing | 110,872 µm², 391,321 | 57,465 µm², 216,053 | none | `make pnr` |
-| layout: macro footprint, standard-cell area after repair and clock tree | 64,375.6 µm², 45,488.1 µm² | 31,490.8 µm², 25,387.0 µm² | none | `make pnr` |
+| layout: design area, cells after routing | 112,496 µm², 406,864 | 58,366 µm², 227,902 | none | `make pnr` |
+| layout: macro footprint, standard-cell area after repair and clock tree | 64,375.6 µm², 47,246.2 µm² | 31,490.8 µm², 26,419.8 µm² | none | `make pnr` |
 | routed netlist equal to the RTL | proved | proved | proved | `make pnr` |
 | gate-level test from X, `uop_falsehit` rows | pass, 9,071 cycles | pass, 5,569 cycles | pass | `make gate` |
 | redirect penalty on a micro-op cache hit, `penalty` rows (min, median, max) | 4, 4, 4 | 4, 4, 4 | 4 | `make test` |
@@ -115,7 +112,12 @@ Figures come from the `MEASURE` lines of `make test`, from `make synth`, `make p
 | demand misses per 1,000 instructions, `bigloop`, prefetch on / off | 107.7 / 244.4 | 81.4 / 264.4 | none | `make test` |
 | bimodal update drops, `bankloop` rows | 0 of 42,009 | 0 of 49,506 | 0 | `make test` |
 
-The figures of `make synth`, `make pnr` and `make gate` all come from this RTL. The line for the
+The large build's layout and the synthesis figures marked `make pnr` come from this RTL. The
+small build's layout figures come from the RTL before the last change, which took back a reordering
+of the micro-op queue (see the known issues), and the small build was not laid out again. `make
+synth` and `make gate` were not run again after the back-end redirect's logic was reordered, so
+the rows marked `make synth` and the gate-level row are from the RTL before, and so are the
+`make test` figures of this table. The line for the
 loop predictor and corrector compares the RTL with the two added against release 1.0's (see the
 known issues).
 
@@ -300,15 +302,16 @@ for the tests, and the mutants wait until the tests have passed. The log ends wi
 wall time and the ten slowest rows with their build and run times. The stages overlap, so their
 times do not add up.
 
-`.ci/run` of this RTL passed in a clean clone with an empty HOME in 14 minutes 30 seconds on an
+`.ci/run` of the RTL before the back-end redirect's logic was reordered passed in a clean clone
+with an empty HOME in 14 minutes 30 seconds on an
 eight-core machine with nothing else running. Its stage wall times were lint 11 s, elaboration 1 s,
 unit benches 407 s, top-level rows 592 s, the team simulator's rows 344 s, proofs and their benches
 205 s, coverage 3 s and mutants 278 s, the mutants starting when the tests had passed. With both
 layouts, their equivalence checks and `make synth` on the same machine it took about 23 minutes.
 
-`make synth`, `make gate` and `make pnr` run outside CI. The layout of this RTL took 9 minutes for
-the small build on two threads and 12 for the large on three, and the equivalence checks 2 and 11
-minutes, with both builds and a CI run on the machine at once.
+`make synth`, `make gate` and `make pnr` run outside CI. The large build's layout of this RTL took
+31 minutes on three threads with a CI run on the machine at once. `make pnr` on its own defaults
+takes two threads per step.
 
 `make test` closes with one line, `N passed, N failed, N known to fail`. Every top-level row checks
 the delivered stream against the ISA simulator's trace, the return stack and history against the
@@ -343,7 +346,9 @@ registers and every counter read a known reset value.
 `make pnr` synthesizes each build, places and routes it whole with the stock OpenROAD flow scripts
 on ASAP7 at 2.5 ns at the WC and BC corners, checks the flow's reports and proves the routed netlist
 equal to the RTL. Both builds are past 40,000 cells, but each finished whole, so neither was cut
-down or split. The settings are in `syn/pnr/`. The layout constraints source `syn/sq_ifu.sdc`, which
+down or split. The core is sized for 55 % utilization of macros and cells, which put the large
+build's die at 432 um a side, against 506 um at the 40 % of earlier layouts, where the back-end
+redirect's paths ran over up to 850 um of wire. The settings are in `syn/pnr/`. The layout constraints source `syn/sq_ifu.sdc`, which
 gives every data input a driving buffer, every output a load and the clock an uncertainty for setup
 and for hold. They time the reset's recovery and removal, and count port delays from the clock's
 arrival at one of our own flops at each corner, a flop whose arrival lies near the middle of the
