@@ -978,7 +978,7 @@ cycle of the mismatch that squashes the block also drops its pending pre-decode 
 Returns and indirect jumps are not checked at pre-decode.
 
 The decoder covers RV64I, M, A, F, D, Zicsr and Zifencei with the compressed forms, and fuses
-lui and addi, and auipc and jalr, in adjacent lanes of one block. The micro-op classes and the
+lui and addi, and auipc and jalr, in adjacent lanes of one decode row. The micro-op classes and the
 fusion rules are given in the interface document.
 
 The micro-op queue is a flop FIFO with a head row that drives the port. A write into an empty queue
