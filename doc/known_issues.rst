@@ -94,24 +94,19 @@ Each of the targets below has had two rounds of work or more.
   rose from 0.683 to 0.702 times the gshare (``make test`` on the RTL before this one), over the
   limit of 0.7. The large build's table 0 has 8 bits, the shortest that its requirement allows,
   which took ``sort`` from 0.662 to 0.674 times the gshare on the same RTL (0.680 on this one).
-- The large build's layout (``make pnr``) now meets setup at both corners (WC +111.1 ps, BC
-  +503.5 ps, hold +70.2 and +54.1 ps) on this RTL. Its die is sized for 55 % utilization, where
-  40 % had left rows only a quarter full and the back-end redirect's paths ran over up to 850 um of
-  wire. The logic behind the redirect's valid (``redirect_valid_i``) was also reordered so that it
-  selects last: the history and return-stack restore take S2's override flop with a late cancel, the
-  predictor arrays and their update queues take an early request and the redirect as a late kill,
-  the loop predictor's S1 direction takes S2's step without the redirect, and the micro-op cache's
-  array ports and the instruction cache's allocation take fence.i last. The clock tree still reaches
-  the SRAM macros up to 384 ps before the flops.
-- The small build's layout figures come from the RTL before the last change, which took back a
-  reordering of the micro-op queue's read pointer and occupancy (setup +131.8 and +543.3 ps, hold
-  +70.2 and +52.6 ps, routed netlist proved equal to that RTL). The small build was not laid out
-  again on this RTL before these figures were written.
-- Each reordering except one was proved equal to the RTL before it by the equivalence checker, in
-  both builds, with registers free. The history and return-stack restore's late cancel was not: the
-  check ended undecided, because the two forms agree only under the FTQ's rule that its restore
-  never meets a live S2 block, which the assertion ``a_restore_s2_held`` checks in simulation. The
-  return-stack proofs tie the cancel low, so they do not cover it.
+- In the large build's layout (``make pnr``) the clock tree reaches the SRAM macros up to 384 ps
+  before the flops. Setup and hold are met with this skew, and no skew setting of the clock tree
+  was tried.
+- The small build's layout figures come from an RTL that differs from this one only in the micro-op
+  queue's read pointer and occupancy, which there took the back-end redirect's compare last (setup
+  +131.8 and +543.3 ps, hold +70.2 and +52.6 ps, routed netlist proved equal to that RTL). The
+  small build has not been laid out on this RTL.
+- The history and return-stack restore take S2's override flop, with the back-end redirect as a
+  late cancel. The equivalence check of this form against the earlier one, which took the
+  arbitrated redirect, ended undecided in both builds, because the two forms agree only under the
+  FTQ's rule that its restore never meets a live S2 block. The assertion ``a_restore_s2_held``
+  checks that rule in simulation only, and the return-stack proofs tie the cancel low, so they do
+  not cover it.
 - The plan's flop line for history buffer, folds, return stack and checkpoint copies is 1.5 Kbit
   in the small build; the design uses 1,537 bits plus 49 for S2's return-stack action. The build's
   total stays under its 24 Kbit limit.

@@ -18,9 +18,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
-# Floorplan and placement. At 40 % the large build's die was 506 um wide, with rows only a quarter
-# full, and the back-end redirect's paths crossed up to 850 um of wire; 55 % gives a 432 um die.
-# At 65 % the router left 308 violations, and at 70 % setup and slew failed.
+# Floorplan and placement. 55 % gives the large build a 432 um die, which keeps the back-end
+# redirect's wires into the SRAM addresses short enough for the clock and still routes cleanly.
 export CORE_UTILIZATION ?= 55
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2

@@ -112,14 +112,13 @@ Figures come from the `MEASURE` lines of `make test`, from `make synth`, `make p
 | demand misses per 1,000 instructions, `bigloop`, prefetch on / off | 107.7 / 244.4 | 81.4 / 264.4 | none | `make test` |
 | bimodal update drops, `bankloop` rows | 0 of 42,009 | 0 of 49,506 | 0 | `make test` |
 
-The large build's layout and the synthesis figures marked `make pnr` come from this RTL. The
-small build's layout figures come from the RTL before the last change, which took back a reordering
-of the micro-op queue (see the known issues), and the small build was not laid out again. `make
-synth` and `make gate` were not run again after the back-end redirect's logic was reordered, so
-the rows marked `make synth` and the gate-level row are from the RTL before, and so are the
-`make test` figures of this table. The line for the
-loop predictor and corrector compares the RTL with the two added against release 1.0's (see the
-known issues).
+The large build's layout and the synthesis figures marked `make pnr` come from this RTL. The small
+build's layout figures come from an RTL that differs from this one only in the micro-op queue's read
+pointer and occupancy (see the known issues), and the small build has not been laid out on this RTL.
+`make synth` and `make gate` were not run again after the back-end redirect's logic was reordered,
+so the rows marked `make synth` and the gate-level row are from the RTL before, and so are the
+`make test` figures of this table. The line for the loop predictor and corrector compares the RTL
+with the two added against release 1.0's (see the known issues).
 
 The flop, macro and area figures of synthesis come from the synthesis tool's own cell report of the
 full-size flat run, which is also the run whose flop count is checked against the limit and whose
@@ -346,21 +345,20 @@ registers and every counter read a known reset value.
 `make pnr` synthesizes each build, places and routes it whole with the stock OpenROAD flow scripts
 on ASAP7 at 2.5 ns at the WC and BC corners, checks the flow's reports and proves the routed netlist
 equal to the RTL. Both builds are past 40,000 cells, but each finished whole, so neither was cut
-down or split. The core is sized for 55 % utilization of macros and cells, which put the large
-build's die at 432 um a side, against 506 um at the 40 % of earlier layouts, where the back-end
-redirect's paths ran over up to 850 um of wire. The settings are in `syn/pnr/`. The layout constraints source `syn/sq_ifu.sdc`, which
-gives every data input a driving buffer, every output a load and the clock an uncertainty for setup
-and for hold. They time the reset's recovery and removal, and count port delays from the clock's
-arrival at one of our own flops at each corner, a flop whose arrival lies near the middle of the
-flops' arrivals, because our neighbours launch and sample the port signals in flops on the same
-tree. `syn/pnr/check_reports.py` fails on a missing or unparsed report, an unrouted net, a router
-DRC marker, a negative slack, or a pin over the max-slew, max-capacitance or max-fanout limit at
-either corner in the final report, and prints the count of each violation per corner. It also
-prints the design area and utilization, the macro count and footprint and the standard-cell area
-of the layout, and fails when one of these is missing or when the layout holds another number of
-macros than synthesis gave. The static timing of `make synth` prints the same three counts for the
-synthesized netlist without failing on them, because layout repairs them. The team's tools, their
-versions and the tool behind each step are described in `tools/README.rst`.
+down or split. The core is sized for 55 % utilization of macros and cells, which puts the large
+build's die at 432 um a side. The settings are in `syn/pnr/`. The layout constraints source
+`syn/sq_ifu.sdc`, which gives every data input a driving buffer, every output a load and the clock
+an uncertainty for setup and for hold. They time the reset's recovery and removal, and count port
+delays from the clock's arrival at one of our own flops at each corner, a flop whose arrival lies
+near the middle of the flops' arrivals, because our neighbours launch and sample the port signals in
+flops on the same tree. `syn/pnr/check_reports.py` fails on a missing or unparsed report, an
+unrouted net, a router DRC marker, a negative slack, or a pin over the max-slew, max-capacitance or
+max-fanout limit at either corner in the final report, and prints the count of each violation per
+corner. It also prints the design area and utilization, the macro count and footprint and the
+standard-cell area of the layout, and fails when one of these is missing or when the layout holds
+another number of macros than synthesis gave. The static timing of `make synth` prints the same
+three counts for the synthesized netlist without failing on them, because layout repairs them. The
+team's tools, their versions and the tool behind each step are described in `tools/README.rst`.
 
 ## Layout
 
