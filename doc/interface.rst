@@ -177,18 +177,17 @@ Micro-op fields (``sq_uop_t``):
 
 Two pairs are fused into one micro-op when they sit in adjacent lanes of one decode row and the
 second reads and writes the first's destination, which is not x0: ``lui rd`` with ``addi rd, rd``
-gives ``FusedLi`` with ``imm`` equal to the full 32-bit value, and ``auipc rd`` with
-``jalr rd, rd`` gives ``FusedCall`` with ``imm`` equal to the byte offset of the target from the
-auipc. A pair whose
+gives ``FusedLi`` with ``imm`` equal to the full 32-bit value, and ``auipc rd`` with ``jalr rd, rd``
+gives ``FusedCall`` with ``imm`` equal to the byte offset of the target from the auipc. A pair whose
 combined value does not fit a signed 32-bit immediate (lui or auipc of 0x80000 with a negative low
 part) is not fused, because the micro-op's immediate could not hold it.
 
-A block is decoded in rows of W instructions from its first instruction, where W is the decode
-width, and the rest of a block that the micro-op cache served in part starts a new row at the
-halfword after the served end. A pair split by a row edge is delivered as two micro-ops. For
-example, when the rest of a large-build block starts at 0x0ff0e086 with seven instructions before a
-``lui x15`` at 0x0ff0e096, the lui is in lane 7 and the ``addi x15, x15, 47`` after it in lane 0 of
-the next row, so both come out as Alu micro-ops.
+A block is decoded in rows of W instructions from its first instruction, and the rest of a block
+that the micro-op cache served in part starts a new row at the halfword after the served end. A pair
+split by a row edge is delivered as two micro-ops. For example, when the rest of a large-build block
+starts at 0x0ff0e086 with seven instructions before a ``lui x15`` at 0x0ff0e096, the lui is in lane
+7 and the ``addi x15, x15, 47`` after it in lane 0 of the next row, so both come out as Alu
+micro-ops.
 
 Micro-op classes:
 
